@@ -1,0 +1,97 @@
+// Two-port RAM wrapper, one read and one write
+
+`include "bhr_assert.svh"
+
+module bhr_ram_1r1w #(
+  parameter int unsigned Depth = 128,
+  parameter int unsigned Width = 64,
+  localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+  input  logic             clk_i,
+  input  logic             re_i,
+  input  logic [AddrW-1:0] raddr_i,
+  output logic [Width-1:0] rdata_o,
+  input  logic             we_i,
+  input  logic [AddrW-1:0] waddr_i,
+  input  logic [Width-1:0] wdata_i
+);
+
+`ifdef BHR_MACROS
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned MacroWidth = 64;
+  localparam int unsigned MacroAddrW = 7;
+  localparam bit UseMacro = (Depth * Width > 4096);
+
+  if (UseMacro) begin : g_macro
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [Cols*MacroWidth-1:0] wdata_padded;
+    logic [Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+    logic [RowW-1:0] row_q;
+    logic [AddrW+MacroAddrW-1:0] raddr_wide;
+    logic [AddrW+MacroAddrW-1:0] waddr_wide;
+
+    assign wdata_padded = (Cols * MacroWidth)'(wdata_i);
+    assign raddr_wide = (AddrW + MacroAddrW)'(raddr_i);
+    assign waddr_wide = (AddrW + MacroAddrW)'(waddr_i);
+
+    // Remember the row read, to select its output a cycle later
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        row_q <= RowW'(raddr_wide >> MacroAddrW);
+      end
+    end
+
+    for (genvar row = 0; row < Rows; row++) begin : g_row
+      logic read_sel;
+      logic write_sel;
+      assign read_sel = (Rows == 1) || (RowW'(raddr_wide >> MacroAddrW) == RowW'(row));
+      assign write_sel = (Rows == 1) || (RowW'(waddr_wide >> MacroAddrW) == RowW'(row));
+      for (genvar col = 0; col < Cols; col++) begin : g_col
+        fakeregfile_128x64 u_macro (
+          .rclk     (clk_i),
+          .wclk     (clk_i),
+          .ren_in   (re_i && read_sel),
+          .raddr_in (raddr_wide[MacroAddrW-1:0]),
+          .rdata_out(row_rdata[row][col*MacroWidth+:MacroWidth]),
+          .wen_in   (we_i && write_sel),
+          .waddr_in (waddr_wide[MacroAddrW-1:0]),
+          .wdata_in (wdata_padded[col*MacroWidth+:MacroWidth]),
+          .wmask_in ({MacroWidth{1'b1}})
+        );
+      end
+    end
+
+    assign rdata_o = Width'(row_rdata[row_q]);
+  end else begin : g_flops
+`else
+  begin : g_flops
+`endif
+    logic [Width-1:0] mem_q[Depth];
+
+    // Write port
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    // Read port; a read of the address being written returns unknown data as the macro does
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        if (we_i && (waddr_i == raddr_i)) begin
+          rdata_o <= 'x;
+        end else begin
+          rdata_o <= mem_q[raddr_i];
+        end
+      end
+    end
+  end
+
+  `BHR_ASSERT_KNOWN(ram_enables_known, {re_i, we_i}, clk_i, 1'b1)
+  `BHR_ASSERT(ram_raddr_range, !re_i || (int'(raddr_i) < int'(Depth)), clk_i, 1'b1)
+  `BHR_ASSERT(ram_waddr_range, !we_i || (int'(waddr_i) < int'(Depth)), clk_i, 1'b1)
+
+endmodule

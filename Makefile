@@ -1,0 +1,91 @@
+# Bharuch-L2 build and checks
+
+SHELL := bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+
+TOP := bhr_l2_slice
+FILELIST := rtl/bhr_l2.f
+WAIVERS := rtl/lint_waivers.vlt
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TESTS ?=
+
+# Shipped builds, by top parameters
+BUILDS := default no_atomics no_predictor no_options
+PARAMS_default := -GATOMICS_EN=1 -GPREDICTOR_EN=1
+PARAMS_no_atomics := -GATOMICS_EN=0 -GPREDICTOR_EN=1
+PARAMS_no_predictor := -GATOMICS_EN=1 -GPREDICTOR_EN=0
+PARAMS_no_options := -GATOMICS_EN=0 -GPREDICTOR_EN=0
+
+# Reduced sizes, linted once with both options
+SIZES := small formal
+PARAMS_small := +define+BHR_CFG_SMALL
+PARAMS_formal := +define+BHR_CFG_FORMAL
+
+# Slang waivers sit in the Verilator waiver file as "// slang -Wno-NAME reason"
+SLANG_WAIVERS := $(shell sed -n 's|^// slang \(-Wno-[a-z0-9-]*\).*|\1|p' $(WAIVERS) 2>/dev/null)
+
+need = @for tool in $(1); do command -v $$tool >/dev/null || { echo "error: $$tool is not installed"; exit 1; }; done
+
+.PHONY: help lint test elab model coverage formal mutants synth pnr clean filelist check-filelist
+
+help:
+	@echo "targets: lint test elab model coverage formal mutants synth pnr clean filelist"
+
+# Regenerate the shipped file list, package first
+filelist:
+	{ echo '+incdir+rtl'; echo rtl/bhr_pkg.sv; ls rtl/*.sv | grep -vx rtl/bhr_pkg.sv; } > $(FILELIST)
+
+check-filelist:
+	@diff <({ echo '+incdir+rtl'; echo rtl/bhr_pkg.sv; ls rtl/*.sv | grep -vx rtl/bhr_pkg.sv; }) $(FILELIST) \
+	  || { echo "error: $(FILELIST) is out of date, run make filelist"; exit 1; }
+
+# Lint every build with Verilator and slang
+LINT_RUNS := $(BUILDS) $(SIZES)
+
+lint: check-filelist $(addprefix lint-verilator-,$(LINT_RUNS)) $(addprefix lint-slang-,$(LINT_RUNS))
+	@echo "lint: all $(words $(LINT_RUNS)) builds clean in Verilator and slang"
+
+lint-verilator-%:
+	$(call need,verilator)
+	@echo "lint: Verilator, $* build"
+	verilator --lint-only -Wall --top-module $(TOP) $(PARAMS_$*) $(WAIVERS) -f $(FILELIST)
+
+lint-slang-%:
+	$(call need,slang)
+	@echo "lint: slang, $* build"
+	slang --quiet -Wextra -Werror $(SLANG_WAIVERS) --top $(TOP) $(PARAMS_$*) -f $(FILELIST)
+
+# Self-checking tests in the simulator
+test:
+	$(call need,python3)
+	python3 dv/run_tests.py --build $(BUILD)/tests --jobs $(JOBS) --tests '$(TESTS)'
+
+# Tool commands for elab, synth, pnr and the simulator
+include tools/flow.mk
+
+elab: check-filelist $(addprefix elab-,default no_options)
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+# Protocol models
+ifneq ($(wildcard dv/murphi/model.mk),)
+include dv/murphi/model.mk
+else
+model:
+	@echo "model: not built yet (dv/murphi/model.mk is missing)"; exit 1
+endif
+
+coverage:
+	@echo "coverage: not built yet"; exit 1
+
+formal:
+	@echo "formal: not built yet"; exit 1
+
+# One-line faults applied to a copy of the tree
+mutants:
+	$(call need,python3)
+	python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,150 @@
+#!/usr/bin/env python3
+"""Run every test named in dv/**/tests.list in the simulator."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+SIM = ROOT / "tools" / "sim.sh"
+FAIL_PATTERN = re.compile(
+    r"TEST FAILED|^\s*%?(ERROR|Error|FATAL|Fatal)\b|\$error|[Aa]ssert\w*\s+fail",
+    re.MULTILINE,
+)
+PASS_PATTERN = re.compile(r"^\s*TEST PASSED\b", re.MULTILINE)
+
+
+def read_lists(pattern):
+    tests = []
+    seen = set()
+    for path in sorted(ROOT.glob("dv/**/tests.list")):
+        for number, line in enumerate(path.read_text().splitlines(), 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            where = f"{path.relative_to(ROOT)}:{number}"
+            if len(words) < 5 or words[4] not in ("must", "known"):
+                sys.exit(f"{where}: expected 'name top filelist seed must|known [plusargs]'")
+            name, top, filelist, seed, status = words[:5]
+            if name in seen:
+                sys.exit(f"{where}: test {name} is listed twice")
+            seen.add(name)
+            if pattern and not re.search(pattern, name):
+                continue
+            tests.append(dict(name=name, top=top, filelist=filelist, seed=seed,
+                              status=status, plusargs=words[5:], where=where))
+    return tests
+
+
+def flatten(filelist, base, out):
+    """Copy a file list with every path made absolute, nested lists inlined."""
+    words = shlex.split(Path(filelist).read_text(), comments=True)
+    words = [w for w in words if not w.startswith("//")]
+    index = 0
+    while index < len(words):
+        word = words[index]
+        index += 1
+        if word in ("-f", "-F"):
+            nested = (base if word == "-f" else Path(filelist).parent) / words[index]
+            index += 1
+            flatten(nested, base, out)
+        elif word.startswith("+incdir+"):
+            dirs = [str((base / d).resolve()) for d in word[8:].split("+") if d]
+            out.append("+incdir+" + "+".join(dirs))
+        elif word in ("-I", "-y", "-v"):
+            out += [word, str((base / words[index]).resolve())]
+            index += 1
+        elif word.startswith(("+", "-")):
+            out.append(word)
+        else:
+            out.append(str((base / word).resolve()))
+    return out
+
+
+def run(test, build, timeout):
+    folder = build / test["name"]
+    folder.mkdir(parents=True, exist_ok=True)
+    log = folder / "sim.log"
+    start = time.monotonic()
+    try:
+        words = flatten(ROOT / test["filelist"], ROOT, [])
+    except OSError as error:
+        log.write_text(f"cannot read file list: {error}\n")
+        return "FAIL", "file list", 0.0
+    (folder / "files.f").write_text("\n".join(words) + "\n")
+    command = [str(SIM), "files.f", test["top"], test["seed"], *test["plusargs"]]
+    with open(log, "w") as output:
+        try:
+            code = subprocess.run(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            code = None
+    seconds = time.monotonic() - start
+    text = log.read_text(errors="replace")
+    if code is None:
+        return "FAIL", f"time-out after {timeout} s", seconds
+    if code != 0:
+        return "FAIL", f"exit code {code}", seconds
+    if FAIL_PATTERN.search(text):
+        return "FAIL", "error in log", seconds
+    if not PASS_PATTERN.search(text):
+        return "FAIL", "no TEST PASSED line", seconds
+    return "PASS", "", seconds
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tests", default=os.environ.get("TESTS", ""),
+                        help="regular expression on test names")
+    parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    args = parser.parse_args()
+
+    tests = read_lists(args.tests)
+    build = Path(args.build).resolve()
+    print(f"running {len(tests)} tests, {args.jobs} at a time, logs in {build}", flush=True)
+
+    # Run in parallel and report each test as it ends
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {}
+        for test in tests:
+            print(f"start {test['name']}", flush=True)
+            futures[pool.submit(run, test, build, args.timeout)] = test
+        for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            test = futures[future]
+            results[test["name"]] = future.result()
+            verdict, reason, seconds = results[test["name"]]
+            note = f" ({reason})" if reason else ""
+            print(f"[{done}/{len(tests)}] {verdict} {test['name']} {seconds:.1f} s{note}", flush=True)
+
+    # Print the summary table
+    width = max([len(t["name"]) for t in tests] + [4])
+    print(f"\n{'test':<{width}}  status  result  time     reason")
+    for test in tests:
+        verdict, reason, seconds = results[test["name"]]
+        print(f"{test['name']:<{width}}  {test['status']:<6}  {verdict:<6}  {seconds:7.1f}  {reason}")
+
+    passed = sum(1 for t in tests if results[t["name"]][0] == "PASS")
+    failed = sum(1 for t in tests if results[t["name"]][0] != "PASS" and t["status"] == "must")
+    known = sum(1 for t in tests if results[t["name"]][0] != "PASS" and t["status"] == "known")
+    fixed = [t["name"] for t in tests if results[t["name"]][0] == "PASS" and t["status"] == "known"]
+    print()
+    if fixed:
+        print(f"known issues that now pass: {' '.join(fixed)}")
+    print(f"known issues: {known} failed")
+    if not tests:
+        print("no test ran")
+    print(f"{passed} passed, {failed} failed", flush=True)
+    return 1 if failed or not tests else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,10 @@
+`verilator_config
+
+// Package constants serve every build and size, and no single build reads all of them
+lint_off -rule UNUSEDPARAM -file "*/bhr_pkg.sv"
+
+// The hash and field helpers take a whole address or tag and read only the bits they need
+lint_off -rule UNUSEDSIGNAL -file "*/bhr_pkg.sv" -match "Bits of function variable are not used*"
+
+// The home-slice fold is constant when the slice count is a power of two
+lint_off -rule UNSIGNED -file "*/bhr_pkg.sv" -match "Comparison is constant due to unsigned arithmetic"

@@ -236,8 +236,10 @@ package bhr_pkg;
     logic           first_sector;
   } rsp_hdr_t;
 
-  // A response with data travels as two flits, the first_sector half first
+  // Response slots come in pairs marked by pair_head, stamped by slice 0's stop. Every packet
+  // takes a whole pair, so a head never lacks room for its tail.
   typedef struct packed {
+    logic         pair_head;
     logic         valid;
     logic         last;
     rsp_hdr_t     hdr;

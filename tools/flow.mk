@@ -3,14 +3,17 @@
 ASAP7 := $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB := $(ASAP7)/lib/NLDM
 
-# RAM macros stay black boxes, declared by their simulation models
-MACRO_DEFINES := +define+BHR_MACROS
-MACRO_MODELS ?= $(wildcard rtl/macros/*.sv dv/macros/*.sv)
-MACRO_NAMES = $(shell sed -n 's/^\s*module\s\+\(fake\(ram7\|regfile\)_[0-9x]*\).*/\1/p' $(MACRO_MODELS) /dev/null)
-MACRO_FLAGS = $(addprefix --ours ,$(MACRO_MODELS)) $(addprefix --blackbox ,$(MACRO_NAMES))
+# RAM macros that the wrappers instantiate, as port-only modules from their LEF
+MACROS := $(shell grep -ohE '\bfake(ram7|regfile)_[0-9x]+\b' rtl/*.sv | sort -u)
+MACRO_PORTS := $(BUILD)/macros/ports.v
+MACRO_FLAGS := +define+BHR_MACROS --ours $(MACRO_PORTS) $(addprefix --blackbox ,$(MACROS))
+
+$(MACRO_PORTS): $(foreach macro,$(MACROS),$(ASAP7)/lef/$(macro).lef)
+	mkdir -p $(@D)
+	awk -f tools/lef_ports.awk $^ /dev/null > $@
 
 # Elaboration checks in gatesyn
-elab-%:
+elab-%: $(MACRO_PORTS)
 	$(call need,gatesyn)
 	@echo "elab: gatesyn reads the $* build"
-	gatesyn lint --top $(TOP) --rules chip --no-latches $(PARAMS_$*) $(MACRO_DEFINES) $(MACRO_FLAGS) -f $(FILELIST)
+	gatesyn lint --top $(TOP) --rules chip --no-latches $(PARAMS_$*) $(MACRO_FLAGS) -f $(FILELIST)

@@ -188,6 +188,8 @@ module bhr_l2_slice
   set_t mlkp_set;
   mshr_view_t mlkp_view;
   way_mask_t mlkp_busy_ways;
+  logic mlkp_first_valid;
+  mshr_target_t mlkp_first;
   logic mfree_avail;
   mshr_idx_t mfree_idx;
   logic malloc_valid;
@@ -484,6 +486,8 @@ module bhr_l2_slice
     .mlkp_set_o           (mlkp_set),
     .mlkp_view_i          (mlkp_view),
     .mlkp_busy_ways_i     (mlkp_busy_ways),
+    .mlkp_first_valid_i   (mlkp_first_valid),
+    .mlkp_first_i         (mlkp_first),
     .mfree_avail_i        (mfree_avail),
     .mfree_idx_i          (mfree_idx),
     .malloc_valid_o       (malloc_valid),
@@ -564,6 +568,8 @@ module bhr_l2_slice
     .lkp_set_i           (mlkp_set),
     .lkp_view_o          (mlkp_view),
     .lkp_busy_ways_o     (mlkp_busy_ways),
+    .lkp_first_valid_o   (mlkp_first_valid),
+    .lkp_first_o         (mlkp_first),
     .free_avail_o        (mfree_avail),
     .free_idx_o          (mfree_idx),
     .alloc_valid_i       (malloc_valid),

@@ -17,6 +17,8 @@ module bhr_mshr_file
   input  set_t          lkp_set_i,
   output mshr_view_t    lkp_view_o,
   output way_mask_t     lkp_busy_ways_o,
+  output logic          lkp_first_valid_o,
+  output mshr_target_t  lkp_first_o,
 
   // Allocation at P2
   output logic          free_avail_o,

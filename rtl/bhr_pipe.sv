@@ -94,6 +94,8 @@ module bhr_pipe
   output set_t          mlkp_set_o,
   input  mshr_view_t    mlkp_view_i,
   input  way_mask_t     mlkp_busy_ways_i,
+  input  logic          mlkp_first_valid_i,
+  input  mshr_target_t  mlkp_first_i,
   input  logic          mfree_avail_i,
   input  mshr_idx_t     mfree_idx_i,
   output logic          malloc_valid_o,

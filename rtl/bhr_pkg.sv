@@ -335,6 +335,7 @@ package bhr_pkg;
 
   typedef struct packed {
     hold_kind_e       kind;
+    logic             error;
     mshr_idx_t        idx;
     line_t            line;
     way_t             way;

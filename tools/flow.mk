@@ -1,5 +1,7 @@
 # Synthesis, layout and simulation commands
 
+comma := ,
+space := $(subst ,, )
 ASAP7 := $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB := $(ASAP7)/lib/NLDM
 
@@ -17,3 +19,54 @@ elab-%: $(MACRO_PORTS)
 	$(call need,gatesyn)
 	@echo "elab: gatesyn reads the $* build"
 	gatesyn lint --top $(TOP) --rules chip --no-latches $(PARAMS_$*) $(MACRO_FLAGS) -f $(FILELIST)
+
+# Slow-corner cells, as the platform picks them, and the macros' libraries last
+SLOW_LIBS := $(addprefix $(ASAP7_LIB)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib)
+MACRO_LIBS := $(foreach macro,$(MACROS),$(ASAP7_LIB)/$(macro).lib)
+GATESYN := gatesyn --top $(TOP) $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) --sdc syn/constraints.sdc \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --same-polarity --threads $(JOBS) +define+BHR_MACROS
+
+# Full-size synthesis, timed at the slow corner
+synth:
+	$(call need,gatesyn)
+	mkdir -p $(BUILD)/synth
+	@echo "synth: gatesyn on the full-size slice"
+	$(GATESYN) --stat $(BUILD)/synth/stat.txt -o $(BUILD)/synth/$(TOP).v -f $(FILELIST) 2>&1 | tee $(BUILD)/synth/synth.log
+	@grep -h 'FLOW-04[02]' $(BUILD)/synth/synth.log
+	@grep -q 'FLOW-040.* is met ' $(BUILD)/synth/synth.log || { echo "synth: the clock is missed"; exit 1; }
+	@grep -q '^\s*fakeram7_' $(BUILD)/synth/$(TOP).v || { echo "synth: the netlist holds no data RAM macro"; exit 1; }
+
+# Layout at 64 KiB: gatesyn, then laypnr under OpenROAD-flow-scripts, then eqcheck
+PNR := $(abspath $(BUILD)/pnr)
+ORFS_RESULTS := $(PNR)/results/asap7/$(TOP)/base
+ORFS_REPORTS := $(PNR)/reports/asap7/$(TOP)/base
+ORFS_LOGS := $(PNR)/logs/asap7/$(TOP)/base
+ORFS := $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR) \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(JOBS) \
+  SYNTH_NETLIST_FILES=$(PNR)/synth/$(TOP).v
+
+pnr: $(MACRO_PORTS)
+	$(call need,gatesyn laypnr eqcheck)
+	rm -rf $(PNR)
+	mkdir -p $(PNR)/synth $(PNR)/eq
+	@echo "pnr: gatesyn at 64 KiB"
+	$(GATESYN) +define+BHR_CFG_SMALL --stages $(PNR)/eq/stages -o $(PNR)/synth/$(TOP).v -f $(FILELIST) \
+	  2>&1 | tee $(PNR)/synth/synth.log
+	@grep -q '^\s*fakeram7_' $(PNR)/synth/$(TOP).v || { echo "pnr: the netlist holds no data RAM macro"; exit 1; }
+	@echo "pnr: laypnr under OpenROAD-flow-scripts"
+	$(ORFS) finish 2>&1 | tee $(PNR)/flow.log
+	python3 tools/pnr_check.py $(ORFS_LOGS) $(ORFS_REPORTS)
+	@echo "pnr: eqcheck of the routed netlist"
+	gatesyn ref --top $(TOP) +define+BHR_CFG_SMALL +define+BHR_MACROS $(addprefix --lib ,$(SLOW_LIBS) $(MACRO_LIBS)) \
+	  $(addprefix --blackbox ,$(MACROS)) -o $(PNR)/eq/ref.v $(MACRO_PORTS) -f $(FILELIST)
+	cp $(ORFS_RESULTS)/6_final.v $(PNR)/eq/routed.v
+	printf '%s\n' "input_paths:" "  - ['eq/ref.v', 'eq/ref.v.boxes']" "  - ['eq/routed.v', 'eq/ref.v.boxes']" \
+	  "verilog_design1_top: '$(TOP)'" "verilog_design2_top: '$(TOP)'" \
+	  "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),'$(lib)'))]" \
+	  "mode: replace" "golden_x: free" "coarse_cells: true" "clock: ['clk_i']" "hints: ['eq/stages']" \
+	  "budget_wall_s: 3600" "report_json: 'eq/report.json'" > $(PNR)/job.yaml
+	cd $(PNR) && eqcheck --config job.yaml
+	@echo "pnr: routed, timed at both corners and proved equal to the RTL"

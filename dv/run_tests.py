@@ -67,7 +67,7 @@ def flatten(filelist, base, out):
     return out
 
 
-def run(test, build, timeout):
+def run(test, build, timeout, compile_only=False):
     folder = build / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "sim.log"
@@ -79,6 +79,8 @@ def run(test, build, timeout):
         return "FAIL", "file list", 0.0
     (folder / "files.f").write_text("\n".join(words) + "\n")
     command = [str(SIM), "files.f", test["top"], test["seed"], *test["plusargs"]]
+    if compile_only:
+        command.insert(1, "--compile-only")
     with open(log, "w") as output:
         try:
             code = subprocess.run(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
@@ -91,6 +93,8 @@ def run(test, build, timeout):
         return "FAIL", f"time-out after {timeout} s", seconds
     if code != 0:
         return "FAIL", f"exit code {code}", seconds
+    if compile_only:
+        return "PASS", "", seconds
     if FAIL_PATTERN.search(text):
         return "FAIL", "error in log", seconds
     if not PASS_PATTERN.search(text):
@@ -105,9 +109,14 @@ def main():
     parser.add_argument("--build", default=str(ROOT / "build" / "tests"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
+    parser.add_argument("--compile-only", action="store_true", help="build the tests without running them")
+    parser.add_argument("--all-must", action="store_true", help="count known issues as failures")
     args = parser.parse_args()
 
     tests = read_lists(args.tests)
+    if args.all_must:
+        for test in tests:
+            test["status"] = "must"
     build = Path(args.build).resolve()
     print(f"running {len(tests)} tests, {args.jobs} at a time, logs in {build}", flush=True)
 
@@ -117,7 +126,7 @@ def main():
         futures = {}
         for test in tests:
             print(f"start {test['name']}", flush=True)
-            futures[pool.submit(run, test, build, args.timeout)] = test
+            futures[pool.submit(run, test, build, args.timeout, args.compile_only)] = test
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
             test = futures[future]
             results[test["name"]] = future.result()

@@ -2,6 +2,7 @@
 
 comma := ,
 space := $(subst ,, )
+FLOW_HOME ?= /opt/orfs/flow
 ASAP7 := $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB := $(ASAP7)/lib/NLDM
 

@@ -76,11 +76,22 @@ model:
 	@echo "model: not built yet (dv/murphi/model.mk is missing)"; exit 1
 endif
 
+# Line and branch coverage of the same tests in Verilator
 coverage:
-	@echo "coverage: not built yet"; exit 1
+	$(call need,python3 verilator verilator_coverage)
+	python3 dv/run_tests.py --coverage 90 --build $(BUILD)/coverage --jobs $(JOBS) --tests '$(TESTS)'
+
+# Proofs, one SymbiYosys job a file
+FORMAL_JOBS := $(wildcard dv/formal/*.sby)
 
 formal:
-	@echo "formal: not built yet"; exit 1
+	$(call need,sby)
+	@[[ -n "$(FORMAL_JOBS)" ]] || { echo "formal: not built yet (no dv/formal/*.sby)"; exit 1; }
+	@for job in $(FORMAL_JOBS); do \
+	  echo "formal: $$job"; \
+	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
+	done
+	@echo "formal: all $(words $(FORMAL_JOBS)) jobs passed"
 
 # One-line faults applied to a copy of the tree
 mutants:

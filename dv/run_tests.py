@@ -67,7 +67,11 @@ def flatten(filelist, base, out):
     return out
 
 
-def run(test, build, timeout, compile_only=False):
+VERILATOR = ("verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style "
+             "-f files.f --top-module {top} -Mdir obj -o sim && obj/sim +verilator+seed+{seed} {plusargs}")
+
+
+def run(test, build, timeout, compile_only=False, coverage=False):
     folder = build / test["name"]
     folder.mkdir(parents=True, exist_ok=True)
     log = folder / "sim.log"
@@ -81,6 +85,9 @@ def run(test, build, timeout, compile_only=False):
     command = [str(SIM), "files.f", test["top"], test["seed"], *test["plusargs"]]
     if compile_only:
         command.insert(1, "--compile-only")
+    if coverage:
+        command = ["bash", "-c", VERILATOR.format(top=test["top"], seed=test["seed"],
+                                                  plusargs=" ".join(map(shlex.quote, test["plusargs"])))]
     with open(log, "w") as output:
         try:
             code = subprocess.run(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
@@ -102,6 +109,35 @@ def run(test, build, timeout, compile_only=False):
     return "PASS", "", seconds
 
 
+def report_coverage(build, minimum):
+    """Merge Verilator's coverage of every test and total it over the RTL."""
+    data = sorted(str(p) for p in build.glob("*/coverage.dat"))
+    if not data:
+        print("coverage: no coverage data")
+        return False
+    info = build / "coverage.info"
+    subprocess.run(["verilator_coverage", "--write-info", str(info), *data], check=True)
+    lines, branches, source = {}, {}, None
+    for entry in info.read_text().splitlines():
+        if entry.startswith("SF:"):
+            source = Path(entry[3:]).resolve()
+            source = source if source.parent == ROOT / "rtl" else None
+        elif source and entry.startswith("DA:"):
+            line, count = entry[3:].split(",")[:2]
+            lines[(source, line)] = max(lines.get((source, line), 0), int(count))
+        elif source and entry.startswith("BRDA:"):
+            line, block, branch, count = entry[5:].split(",")
+            key = (source, line, block, branch)
+            branches[key] = max(branches.get(key, 0), 0 if count == "-" else int(count))
+    passed = True
+    for kind, points in (("line", lines), ("branch", branches)):
+        hit = sum(1 for count in points.values() if count)
+        percent = 100.0 * hit / len(points) if points else 0.0
+        print(f"coverage: {kind} {percent:.1f}% ({hit} of {len(points)} in rtl/), at least {minimum}% needed")
+        passed = passed and percent >= minimum
+    return passed
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--tests", default=os.environ.get("TESTS", ""),
@@ -111,6 +147,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="seconds per test")
     parser.add_argument("--compile-only", action="store_true", help="build the tests without running them")
     parser.add_argument("--all-must", action="store_true", help="count known issues as failures")
+    parser.add_argument("--coverage", type=float, metavar="PERCENT",
+                        help="run in Verilator and require this line and branch coverage of rtl/")
     args = parser.parse_args()
 
     tests = read_lists(args.tests)
@@ -126,7 +164,7 @@ def main():
         futures = {}
         for test in tests:
             print(f"start {test['name']}", flush=True)
-            futures[pool.submit(run, test, build, args.timeout, args.compile_only)] = test
+            futures[pool.submit(run, test, build, args.timeout, args.compile_only, args.coverage is not None)] = test
         for done, future in enumerate(concurrent.futures.as_completed(futures), 1):
             test = futures[future]
             results[test["name"]] = future.result()
@@ -151,8 +189,9 @@ def main():
     print(f"known issues: {known} failed")
     if not tests:
         print("no test ran")
+    covered = report_coverage(build, args.coverage) if args.coverage is not None else True
     print(f"{passed} passed, {failed} failed", flush=True)
-    return 1 if failed or not tests else 0
+    return 1 if failed or not tests or not covered else 0
 
 
 if __name__ == "__main__":

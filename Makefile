@@ -34,11 +34,13 @@ help:
 	@echo "targets: lint test elab model coverage formal mutants synth pnr clean filelist"
 
 # Regenerate the shipped file list, package first
+LIST_UNITS := { echo '+incdir+rtl'; echo rtl/bhr_pkg.sv; ls rtl/*.sv | grep -vx rtl/bhr_pkg.sv; }
+
 filelist:
-	{ echo '+incdir+rtl'; echo rtl/bhr_pkg.sv; ls rtl/*.sv | grep -vx rtl/bhr_pkg.sv; } > $(FILELIST)
+	$(LIST_UNITS) > $(FILELIST)
 
 check-filelist:
-	@diff <({ echo '+incdir+rtl'; echo rtl/bhr_pkg.sv; ls rtl/*.sv | grep -vx rtl/bhr_pkg.sv; }) $(FILELIST) \
+	@diff <($(LIST_UNITS)) $(FILELIST) \
 	  || { echo "error: $(FILELIST) is out of date, run make filelist"; exit 1; }
 
 # Lint every build with Verilator and slang

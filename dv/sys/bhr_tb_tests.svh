@@ -1,0 +1,1054 @@
+// System tests, selected with +test=NAME
+
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegConfig = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegTimeout = 12'h00C;
+  localparam logic [ApbAddrW-1:0] RegBackoff = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h01C;
+  localparam logic [ApbAddrW-1:0] RegErrInfo = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegErrAddrLo = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegErrAddrHi = 12'h028;
+
+  longint unsigned ready_cycle;
+  int unsigned     ops_per_stream = 60;
+  bit              stop_background;
+
+  // Report a measured figure against its limit
+  function automatic void measure(string name, longint value, longint limit);
+    $display("MEASURE %s %0d %0d", name, value, limit);
+    if (value > limit) tb_fail($sformatf("%s is %0d, above the limit of %0d", name, value, limit));
+  endfunction
+
+  // A test that expected model checks and got none has checked nothing
+  function automatic void expect_checks(int unsigned minimum);
+    if (model_checks < minimum) begin
+      tb_fail($sformatf("only %0d loads were checked by the model, expected at least %0d",
+                        model_checks, minimum));
+    end
+  endfunction
+
+  task automatic wait_mem_ready();
+    while (!mem_ready) @(posedge clk);
+  endtask
+
+  // Reset every slice and controller together
+  task automatic device_reset(int unsigned hold);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    flush_ports();
+    foreach (mem_data[line]) begin
+      bhr_model_set_initial(longint'(line), mem_data[line]);
+    end
+    bhr_model_device_reset(longint'(tb_cycle));
+    repeat (hold) @(negedge clk);
+    rst_n = 1'b1;
+    while (!mem_ready) @(posedge clk);
+    ready_cycle = tb_cycle;
+    $display("[%0d] memory-ready after reset", tb_cycle);
+  endtask
+
+  // One stream of random loads, stores, releases and acquires over a pool of lines
+  task automatic random_stream(int chiplet, int stream, int unsigned ops, line_t pool[$]);
+    bhr_tb_txn t;
+    int unsigned pick;
+    scope_e scope;
+    addr_t addr;
+    for (int unsigned i = 0; i < ops && !stop_background; i++) begin
+      addr = line_addr(pool[$urandom_range(pool.size() - 1)], $urandom_range(1));
+      scope = scope_e'($urandom_range(2));
+      pick = $urandom_range(99);
+      if (pick < 55) begin
+        t = issue(chiplet, stream, OP_LOAD, scope, addr, '0, '0);
+      end else if (pick < 90) begin
+        t = issue(chiplet, stream, OP_STORE, scope, addr, random_mask(), random_data());
+      end else if (pick < 96) begin
+        t = issue(chiplet, stream, OP_RELEASE, scope, '0, '0, '0);
+      end else begin
+        t = issue(chiplet, stream, OP_ACQUIRE, scope, '0, '0, '0);
+      end
+      wait_txn(t);
+      if (t.dropped) break;
+      if ($urandom_range(3) == 0) idle($urandom_range(8));
+    end
+  endtask
+
+  // Pools: a few shared lines of every home plus private lines per chiplet
+  function automatic void make_pool(output line_t pool[$], input int unsigned shared_per_home,
+                                    input int unsigned base);
+    pool.delete();
+    for (int h = 0; h < NumSlices; h++) begin
+      for (int unsigned k = 0; k < shared_per_home; k++) begin
+        pool.push_back(find_line(h, -1, base + 4096 * h + 64 * k));
+      end
+    end
+  endfunction
+
+  // Run streams on every chiplet and wait for all of them
+  task automatic run_streams(int unsigned streams, int unsigned ops, line_t pool[$]);
+    for (int c = 0; c < NumChiplets; c++) begin
+      for (int unsigned k = 0; k < streams; k++) begin
+        automatic int cc = c;
+        automatic int kk = k;
+        fork
+          random_stream(cc, kk, ops, pool);
+        join_none
+      end
+    end
+    wait fork;
+  endtask
+
+  // Loads of every sector of the pool from every chiplet after device releases
+  task automatic final_sweep(line_t pool[$]);
+    bhr_tb_txn t;
+    bhr_tb_txn list[$];
+    for (int c = 0; c < NumChiplets; c++) begin
+      do_release(c, SCOPE_DEVICE, t);
+    end
+    for (int c = 0; c < NumChiplets; c++) begin
+      foreach (pool[i]) begin
+        list.push_back(issue(c, 0, OP_LOAD, SCOPE_DEVICE, line_addr(pool[i], 0), '0, '0));
+        list.push_back(issue(c, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(pool[i], 1), '0, '0));
+      end
+    end
+    wait_all(list);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Basic traffic
+
+  task automatic test_smoke();
+    line_t lines[NumSlices];
+    sector_data_t d;
+    bhr_tb_txn t;
+    for (int h = 0; h < NumSlices; h++) lines[h] = find_line(h, -1, 64'h100 + 256 * h);
+    for (int c = 0; c < NumChiplets; c++) begin
+      for (int h = 0; h < NumSlices; h++) begin
+        $display("[%0d] chiplet %0d stores and loads line %h (home %0d)", tb_cycle, c, lines[h], h);
+        do_store(c, line_addr(lines[h], c % 2), SCOPE_CHIPLET, sector_mask_t'(64'hffff) << (16 * c),
+                 random_data());
+        do_load(c, line_addr(lines[h], c % 2), SCOPE_CHIPLET, d);
+      end
+    end
+    for (int c = 0; c < NumChiplets; c++) do_release(c, SCOPE_DEVICE, t);
+    for (int c = 0; c < NumChiplets; c++) begin
+      for (int h = 0; h < NumSlices; h++) begin
+        do_load(c, line_addr(lines[h], 0), SCOPE_DEVICE, d);
+        do_load(c, line_addr(lines[h], 1), SCOPE_CHIPLET, d);
+      end
+    end
+    expect_checks(NumChiplets * NumSlices * 3);
+  endtask
+
+  task automatic test_random();
+    line_t pool[$];
+    make_pool(pool, 3, 64'h4000);
+    $display("[%0d] random traffic: 4 streams per chiplet, %0d ops each, %0d lines", tb_cycle,
+             ops_per_stream, pool.size());
+    run_streams(4, ops_per_stream, pool);
+    final_sweep(pool);
+    expect_checks(NumChiplets * pool.size() * 2);
+  endtask
+
+  // Same traffic with crossbar and AXI backpressure
+  task automatic test_random_backpressure();
+    rsp_stall = 30;
+    hbm_ar_stall = 30;
+    hbm_aw_stall = 30;
+    hbm_w_stall = 30;
+    hbm_b_stall = 30;
+    test_random();
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Capacity
+
+  // Lines of one slice's parity that share a set, so they evict each other
+  task automatic test_evict();
+    line_t lines[$];
+    line_t first;
+    sector_data_t d;
+    bhr_tb_txn t;
+    bhr_tb_txn list[$];
+    int set;
+    first = find_line(0, -1, 64'h9000);
+    set = int'(set_index(first));
+    lines.push_back(first);
+    while (lines.size() < Ways + 24) begin
+      lines.push_back(find_line_in_set(0, set, lines[$] + 1));
+    end
+    $display("[%0d] %0d lines in set %0d: dirty lines from chiplet 0", tb_cycle, lines.size(), set);
+    foreach (lines[i]) begin
+      list.push_back(issue(0, 0, OP_STORE, (i % 2) ? SCOPE_DEVICE : SCOPE_CHIPLET,
+                           line_addr(lines[i], i % 2), random_mask(), random_data()));
+    end
+    wait_all(list);
+    do_release(0, SCOPE_DEVICE, t);
+    $display("[%0d] clean shared copies in chiplet 1 (token-only returns)", tb_cycle);
+    list.delete();
+    foreach (lines[i]) list.push_back(issue(1, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(lines[i], 0), '0, '0));
+    wait_all(list);
+    list.delete();
+    foreach (lines[i]) list.push_back(issue(1, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(lines[i], 1), '0, '0));
+    wait_all(list);
+    $display("[%0d] read back from chiplets 0 and 3", tb_cycle);
+    list.delete();
+    foreach (lines[i]) begin
+      list.push_back(issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(lines[i], i % 2), '0, '0));
+      list.push_back(issue(3, 0, OP_LOAD, SCOPE_DEVICE, line_addr(lines[i], i % 2), '0, '0));
+    end
+    wait_all(list);
+    if (stat_writes == 0) tb_fail("no write to memory seen while evicting");
+    expect_checks(lines.size() * 4);
+  endtask
+
+  // More than 64 misses in flight from one slice
+  task automatic test_mshr_full();
+    bhr_tb_txn list[$];
+    line_t line;
+    line = 64'h20000;
+    for (int i = 0; i < 2 * NumMshrs + 8; i++) begin
+      line = find_line(0, -1, line + 1);
+      list.push_back(issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, i % 2), '0, '0));
+    end
+    $display("[%0d] %0d loads to distinct lines queued at slice 0", tb_cycle, list.size());
+    wait_all(list);
+    $display("[%0d] done, at most %0d outstanding at slice 0", tb_cycle, max_outstanding[0]);
+    if (max_outstanding[0] <= NumMshrs) begin
+      $display("NOTE slice 0 never held more than %0d requests", max_outstanding[0]);
+    end
+    expect_checks(list.size());
+  endtask
+
+  // Chiplet stores to more lines than the write-combining buffer holds
+  task automatic test_wcb_full();
+    bhr_tb_txn list[$];
+    bhr_tb_txn t;
+    line_t lines[$];
+    line_t line;
+    line = 64'h30000;
+    for (int i = 0; i < WcbEntries + 12; i++) begin
+      line = find_line(2 * (i % NumChiplets), -1, line + 1);
+      lines.push_back(line);
+    end
+    // Owners elsewhere first, so the stores wait for tokens
+    foreach (lines[i]) list.push_back(issue(2, 0, OP_STORE, SCOPE_DEVICE, line_addr(lines[i], 0), '1,
+                                            random_data()));
+    wait_all(list);
+    list.delete();
+    foreach (lines[i]) begin
+      list.push_back(issue(0, 0, OP_STORE, SCOPE_CHIPLET, line_addr(lines[i], i % 2), random_mask(),
+                           random_data()));
+      list.push_back(issue(0, 1, OP_LOAD, SCOPE_CHIPLET, line_addr(lines[i], i % 2), '0, '0));
+    end
+    wait_all(list);
+    do_release(0, SCOPE_DEVICE, t);
+    list.delete();
+    foreach (lines[i]) list.push_back(issue(2, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(lines[i], i % 2), '0, '0));
+    wait_all(list);
+    expect_checks(lines.size() * 2);
+  endtask
+
+  // More loads and stores to one missing line than its targets and parking hold
+  task automatic test_targets_full();
+    bhr_tb_txn list[$];
+    line_t line;
+    line = find_line(1, -1, 64'h40000);
+    for (int round = 0; round < 3; round++) begin
+      line = find_line(1, -1, line + 1);
+      for (int i = 0; i < 2 * TargetsPerMshr + 4; i++) begin
+        if (i % 3 == 2) begin
+          list.push_back(issue(round, 0, OP_STORE, SCOPE_CHIPLET, line_addr(line, i % 2),
+                               random_mask(), random_data()));
+        end else begin
+          list.push_back(issue(round, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, i % 2), '0, '0));
+        end
+      end
+    end
+    wait_all(list);
+    expect_checks(30);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Errors
+
+  task automatic check_irq(int s, logic [3:0] bits, string what);
+    logic [31:0] value;
+    apb_read(s, RegIrqStatus, value);
+    if ((value[3:0] & bits) != bits) begin
+      tb_fail($sformatf("slice %0d: IRQ_STATUS %h lacks %b after %s", s, value, bits, what));
+    end
+    apb_write(s, RegIrqEnable, 32'(bits));
+    @(posedge clk);
+    if (irq[s] !== 1'b1) tb_fail($sformatf("slice %0d: irq_o low with IRQ_STATUS %h enabled", s, value));
+    apb_write(s, RegIrqStatus, 32'hf);
+    @(posedge clk);
+    @(posedge clk);
+    if (irq[s] !== 1'b0) tb_fail($sformatf("slice %0d: irq_o still high after clearing", s));
+    apb_write(s, RegIrqEnable, 32'h0);
+  endtask
+
+  task automatic test_axi_errors();
+    line_t line_a;
+    line_t line_c;
+    bhr_tb_txn t;
+    bhr_tb_txn list[$];
+    logic [31:0] value;
+    int home;
+
+    // Read error on a take: the load gets error=1 and the line still works
+    line_a = find_line(3, -1, 64'h50000);
+    home = int'(home_slice(line_a));
+    rd_err_left[line_a] = 1;
+    $display("[%0d] read error on line %h (home slice %0d)", tb_cycle, line_a, home);
+    t = issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line_a, 0), '0, '0);
+    wait_txn(t);
+    if (!t.error) tb_fail("load of a line whose memory read failed got error=0");
+    apb_read(home, RegErrInfo, value);
+    if (!value[31] || value[2:0] != ERR_AXI_READ) begin
+      tb_fail($sformatf("ERR_INFO %h after a read error, expected valid and kind %0d", value,
+                        ERR_AXI_READ));
+    end
+    apb_read(home, RegErrAddrLo, value);
+    if (value != 32'(line_addr(line_a, 0))) begin
+      tb_fail($sformatf("ERR_ADDR_LO %h, expected %h", value, 32'(line_addr(line_a, 0))));
+    end
+    check_irq(home, 4'b0001, "a read error");
+    t = issue(1, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line_a, 1), '0, '0);
+    wait_txn(t);
+    if (t.error) tb_fail("second load after a single read error still got error=1");
+
+    // Buffered chiplet store on a line whose read fails, then a device release
+    line_c = find_line(5, -1, 64'h51000);
+    rd_err_left[line_c] = 1;
+    $display("[%0d] buffered store on line %h whose read fails, then a device release", tb_cycle,
+             line_c);
+    t = issue(1, 0, OP_STORE, SCOPE_CHIPLET, line_addr(line_c, 0), '1, random_data());
+    wait_txn(t);
+    do_release(1, SCOPE_DEVICE, t);
+    if (!t.error) tb_fail("device release after a lost buffered store got error=0");
+    check_irq(3, 4'b1000, "a lost buffered store");
+
+    // Write error on a write-back: tokens still count as returned
+    $display("[%0d] write errors on every write while evicting", tb_cycle);
+    wr_err_all = 1'b1;
+    begin
+      line_t lines[$];
+      line_t first;
+      first = find_line(2, -1, 64'h52000);
+      lines.push_back(first);
+      while (lines.size() < Ways + 8) lines.push_back(find_line_in_set(0, int'(set_index(first)), lines[$] + 1));
+      foreach (lines[i]) list.push_back(issue(1, 0, OP_STORE, SCOPE_DEVICE, line_addr(lines[i], 0), '1,
+                                              random_data()));
+      wait_all(list);
+      list.delete();
+      foreach (lines[i]) list.push_back(issue(1, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(lines[i], 1), '0, '0));
+      wait_all(list);
+    end
+    wr_err_all = 1'b0;
+    if (stat_write_errors == 0) tb_fail("no write reached memory while evicting");
+    else check_irq(2, 4'b0010, "a write error");
+    if (stat_read_errors < 2) tb_fail("read errors were not injected");
+  endtask
+
+  task automatic test_malformed();
+    xbar_req_t r;
+    bhr_tb_txn t;
+    bhr_tb_txn list[$];
+    line_t line;
+    line = find_line(4, -1, 64'h60000);
+
+    // Known contents first
+    t = issue(2, 0, OP_STORE, SCOPE_DEVICE, line_addr(line, 0), '1, random_data());
+    wait_txn(t);
+    for (int op = 5; op < 8; op++) begin
+      r = '0;
+      r.op = xbar_op_e'(op);
+      r.scope = SCOPE_CHIPLET;
+      r.addr = line_addr(line, 0);
+      r.mask = '1;
+      r.data = random_data();
+      list.push_back(issue_raw(2, r, 1'b1));
+    end
+    r = '0;
+    r.op = OP_STORE;
+    r.scope = scope_e'(2'd3);
+    r.addr = line_addr(line, 0);
+    r.mask = '1;
+    r.data = random_data();
+    list.push_back(issue_raw(2, r, 1'b1));
+    r = '0;
+    r.op = OP_ATOMIC;
+    r.scope = SCOPE_DEVICE;
+    r.addr = line_addr(line, 0) + 3;
+    r.amo_op = AMO_ADD;
+    r.amo_size = AMO_SIZE_32;
+    r.data = random_data();
+    list.push_back(issue_raw(2, r, 1'b1));
+    r.addr = line_addr(line, 0) + 4;
+    r.amo_size = AMO_SIZE_64;
+    list.push_back(issue_raw(2, r, 1'b1));
+    wait_all(list);
+
+    // An atomic with the enable bit clear
+    apb_write(4, RegCtrl, 32'h2);
+    apb_write(5, RegCtrl, 32'h2);
+    r.addr = line_addr(line, 0) + 8;
+    r.amo_size = AMO_SIZE_64;
+    t = issue_raw(2, r, 1'b1);
+    wait_txn(t);
+    apb_write(4, RegCtrl, 32'h3);
+    apb_write(5, RegCtrl, 32'h3);
+
+    // Nothing changed
+    list.delete();
+    for (int c = 0; c < NumChiplets; c++) begin
+      list.push_back(issue(c, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0));
+    end
+    wait_all(list);
+    expect_checks(NumChiplets);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Reset and memory-ready
+
+  task automatic test_reset();
+    line_t pool[$];
+    bhr_tb_txn list[$];
+    make_pool(pool, 2, 64'h70000);
+    $display("[%0d] traffic, then a device reset in the middle of it", tb_cycle);
+    fork
+      run_streams(3, 1000, pool);
+      begin
+        idle(1500);
+        stop_background = 1'b1;
+        hbm_ready_delay[0] = 40;
+        hbm_ready_delay[1] = 13;
+        hbm_ready_delay[2] = 71;
+        hbm_ready_delay[3] = 27;
+        device_reset(5);
+      end
+    join
+    stop_background = 1'b0;
+
+    // Requests wait at every port so they go in the first cycle the ports allow
+    $display("[%0d] controllers ready at different cycles, accesses from the first cycle", tb_cycle);
+    @(negedge clk);
+    rst_n = 1'b0;
+    @(negedge clk);
+    flush_ports();
+    foreach (mem_data[line]) bhr_model_set_initial(longint'(line), mem_data[line]);
+    bhr_model_device_reset(longint'(tb_cycle));
+    for (int c = 0; c < NumChiplets; c++) begin
+      foreach (pool[i]) begin
+        list.push_back(issue(c, 0, (i % 2) ? OP_STORE : OP_LOAD, SCOPE_CHIPLET,
+                             line_addr(pool[i], c % 2), random_mask(), random_data()));
+      end
+    end
+    rst_n = 1'b1;
+    while (!mem_ready) @(posedge clk);
+    ready_cycle = tb_cycle;
+    wait_all(list);
+    foreach (list[i]) begin
+      if (list[i].t_accept[0] >= 0 && list[i].t_accept[0] < longint'(ready_cycle) ||
+          list[i].t_accept[1] >= 0 && list[i].t_accept[1] < longint'(ready_cycle)) begin
+        tb_fail("a request was accepted before memory-ready");
+      end
+    end
+    $display("NOTE first request accepted %0d cycles after memory-ready",
+             first_accept(list) - longint'(ready_cycle));
+    final_sweep(pool);
+    expect_checks(NumChiplets * pool.size() * 2);
+  endtask
+
+  function automatic longint first_accept(ref bhr_tb_txn list[$]);
+    longint first;
+    first = -1;
+    foreach (list[i]) begin
+      for (int p = 0; p < 2; p++) begin
+        if (list[i].t_accept[p] >= 0 && (first < 0 || list[i].t_accept[p] < first)) begin
+          first = list[i].t_accept[p];
+        end
+      end
+    end
+    return first;
+  endfunction
+
+  //--------------------------------------------------------------------------
+  // Message passing across chiplets
+
+  task automatic litmus_pair(int writer, int reader, line_t data_line, line_t flag_line,
+                             int unsigned rounds);
+    sector_data_t value;
+    sector_data_t got;
+    bhr_tb_txn t;
+    int unsigned polls;
+    for (int unsigned round = 1; round <= rounds; round++) begin
+      value = random_data();
+      fork
+        begin
+          do_store(writer, line_addr(data_line, 0), SCOPE_CHIPLET, '1, value);
+          do_release(writer, SCOPE_DEVICE, t);
+          do_store(writer, line_addr(flag_line, 1), (round % 2) ? SCOPE_DEVICE : SCOPE_CHIPLET,
+                   sector_mask_t'(64'hf), sector_data_t'(round));
+        end
+        begin
+          polls = 0;
+          do begin
+            do_load(reader, line_addr(flag_line, 1), SCOPE_DEVICE, got);
+            polls++;
+          end while (got[31:0] != round && polls < 2000);
+          if (polls >= 2000) tb_fail($sformatf("reader never saw flag %0d", round));
+          do_acquire(reader, SCOPE_DEVICE);
+          do_load(reader, line_addr(data_line, 0), SCOPE_CHIPLET, got);
+          if (got != value) begin
+            tb_fail($sformatf("litmus round %0d: chiplet %0d read stale data after acquire (writer %0d, line %h)",
+                              round, reader, writer, data_line));
+          end
+        end
+      join
+    end
+  endtask
+
+  task automatic test_litmus();
+    line_t data_line;
+    line_t flag_line;
+    int pairs[4][2] = '{'{0, 1}, '{0, 2}, '{3, 1}, '{2, 3}};
+    for (int parity = 0; parity < 4; parity++) begin
+      for (int k = 0; k < 4; k++) begin
+        data_line = find_line((parity % 2) + 2 * k, -1, 64'h80000 + 1024 * (4 * parity + k));
+        flag_line = find_line((parity / 2) + 2 * ((k + 1) % 4), -1, 64'h90000 + 1024 * (4 * parity + k));
+        $display("[%0d] message passing %0d -> %0d, data home %0d, flag home %0d", tb_cycle,
+                 pairs[k][0], pairs[k][1], home_slice(data_line), home_slice(flag_line));
+        litmus_pair(pairs[k][0], pairs[k][1], data_line, flag_line, 3);
+      end
+    end
+    expect_checks(32);
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Measured targets
+
+  task automatic test_measure_hit();
+    line_t lines[16];
+    bhr_tb_txn list[$];
+    sector_data_t d;
+    longint worst;
+    longint first;
+    longint last;
+    lines[0] = find_line(0, -1, 64'ha0000);
+    for (int i = 1; i < 16; i++) lines[i] = find_line(0, -1, lines[i-1] + 1);
+    foreach (lines[i]) do_load(0, line_addr(lines[i], 0), SCOPE_CHIPLET, d);
+    foreach (lines[i]) do_load(0, line_addr(lines[i], 1), SCOPE_CHIPLET, d);
+    idle(50);
+    for (int i = 0; i < 256; i++) begin
+      list.push_back(issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(lines[i%16], (i / 16) % 2), '0, '0));
+    end
+    wait_all(list);
+    worst = 0;
+    foreach (list[i]) if (list[i].latency() > worst) worst = list[i].latency();
+    first = list[0].t_accept[0];
+    last = list[$].t_accept[0];
+    measure("read_hit_latency", worst, 8);
+    measure("read_hit_stall_cycles", (last - first) - (list.size() - 1), 0);
+    expect_checks(256);
+  endtask
+
+  task automatic test_measure_remote();
+    line_t line;
+    sector_data_t d;
+    bhr_tb_txn t;
+    longint neighbour;
+    longint opposite;
+    neighbour = 0;
+    opposite = 0;
+    line = 64'hb0000;
+    for (int writer = 0; writer < NumChiplets; writer++) begin
+      for (int distance = 1; distance <= 2; distance++) begin
+        for (int parity = 0; parity < 2; parity++) begin
+          line = find_line(parity + 2 * $urandom_range(3), -1, line + 1);
+          do_store(writer, line_addr(line, 0), SCOPE_CHIPLET, '1, random_data());
+          do_store(writer, line_addr(line, 1), SCOPE_CHIPLET, '1, random_data());
+          do_release(writer, SCOPE_DEVICE, t);
+          idle(300);
+          t = issue((writer + distance) % NumChiplets, 0, OP_LOAD, SCOPE_CHIPLET,
+                    line_addr(line, $urandom_range(1)), '0, '0);
+          wait_txn(t);
+          $display("[%0d] owner on chiplet %0d, reader %0d chiplets away: %0d cycles", tb_cycle,
+                   writer, distance, t.latency());
+          if (distance == 1 && t.latency() > neighbour) neighbour = t.latency();
+          if (distance == 2 && t.latency() > opposite) opposite = t.latency();
+        end
+      end
+    end
+    measure("remote_read_neighbour", neighbour, 48);
+    measure("remote_read_opposite", opposite, 48);
+    expect_checks(16);
+  endtask
+
+  task automatic test_measure_release();
+    bhr_tb_txn t;
+    longint worst;
+    line_t line;
+    line = find_line(6, -1, 64'hc0000);
+    do_store(3, line_addr(line, 0), SCOPE_CHIPLET, '1, random_data());
+    do_release(3, SCOPE_DEVICE, t);
+    idle(200);
+    worst = 0;
+    for (int c = 0; c < NumChiplets; c++) begin
+      do_release(c, SCOPE_DEVICE, t);
+      if (t.latency() > worst) worst = t.latency();
+      do_release(c, SCOPE_CHIPLET, t);
+      if (t.latency() > worst) worst = t.latency();
+    end
+    measure("release_empty_latency", worst, 4);
+  endtask
+
+  // All slices hammer four lines while other misses keep the MSHRs busy
+  task automatic hammer(int unsigned hot_lines, int unsigned ops, int unsigned limit, string name);
+    line_t hot[$];
+    line_t cold;
+    bhr_tb_txn all[$];
+    longint worst;
+    for (int i = 0; i < hot_lines; i++) hot.push_back(find_line(i % 2 + 2 * (i / 2), -1, 64'hd0000 + 512 * i));
+    stop_background = 1'b0;
+    fork
+      begin
+        for (int c = 0; c < NumChiplets; c++) begin
+          for (int k = 0; k < 4; k++) begin
+            automatic int cc = c;
+            automatic int kk = k;
+            fork
+              for (int unsigned i = 0; i < ops; i++) begin
+                bhr_tb_txn t;
+                addr_t addr;
+                addr = line_addr(hot[$urandom_range(hot.size() - 1)], $urandom_range(1));
+                if ((i + kk) % 2 == 0) t = issue(cc, kk, OP_LOAD, scope_e'($urandom_range(2)), addr, '0, '0);
+                else t = issue(cc, kk, OP_STORE, scope_e'($urandom_range(2)), addr, random_mask(), random_data());
+                all.push_back(t);
+                wait_txn(t);
+              end
+            join_none
+          end
+        end
+        wait fork;
+        stop_background = 1'b1;
+      end
+      begin
+        cold = 64'he0000;
+        while (!stop_background) begin
+          bhr_tb_txn batch[$];
+          for (int c = 0; c < NumChiplets; c++) begin
+            for (int i = 0; i < 2 * NumMshrs; i++) begin
+              cold = cold + 1;
+              batch.push_back(issue(c, 9, OP_LOAD, SCOPE_CHIPLET, line_addr(cold, 0), '0, '0));
+            end
+          end
+          foreach (batch[i]) all.push_back(batch[i]);
+          wait_all(batch);
+        end
+      end
+    join
+    worst = 0;
+    foreach (all[i]) if (all[i].latency() > worst) worst = all[i].latency();
+    measure(name, worst, limit);
+    expect_checks(ops);
+  endtask
+
+  task automatic test_hammer();
+    hammer(4, 30, 2000, "hammer_worst_latency");
+  endtask
+
+  // One hot line, alternating loads and stores from every chiplet
+  task automatic test_hot_line();
+    hammer(1, 30, 2000, "hot_line_worst_latency");
+  endtask
+
+  // Hammer with crossbar response backpressure
+  task automatic test_hammer_backpressure();
+    rsp_stall = 50;
+    hbm_ar_stall = 20;
+    hbm_w_stall = 20;
+    hammer(4, 20, 2000, "hammer_backpressure_worst_latency");
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Design review findings and corner cases
+
+  // A chiplet store buffered, the line taken by a remote GETX, a later load misses
+  task automatic test_dr1();
+    line_t line;
+    sector_data_t d;
+    bhr_tb_txn s0;
+    bhr_tb_txn remote;
+    bhr_tb_txn load;
+    line = 64'hf0000;
+    for (int round = 0; round < 8; round++) begin
+      line = find_line(round % NumSlices, -1, line + 1);
+      do_load(0, line_addr(line, 0), SCOPE_CHIPLET, d);
+      s0 = issue(0, 0, OP_STORE, SCOPE_CHIPLET, line_addr(line, 0), sector_mask_t'(64'hff), random_data());
+      remote = issue(2, 0, OP_STORE, SCOPE_DEVICE, line_addr(line, 0), sector_mask_t'(64'hff00),
+                     random_data());
+      wait_txn(s0);
+      idle(round * 3);
+      load = issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0);
+      wait_txn(load);
+      wait_txn(remote);
+      if (load.rdata[63:0] != s0.req.data[63:0]) begin
+        tb_fail($sformatf("round %0d: load after a buffered store lost the store's bytes", round));
+      end
+    end
+    expect_checks(16);
+  endtask
+
+  // A load misses, an atomic parks behind it, and both must complete
+  task automatic test_dr2();
+    line_t line;
+    xbar_req_t r;
+    bhr_tb_txn list[$];
+    line = 64'hf1000;
+    for (int round = 0; round < 8; round++) begin
+      line = find_line(round % NumSlices, -1, line + 1);
+      list.push_back(issue(1, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 1), '0, '0));
+      r = '0;
+      r.op = OP_ATOMIC;
+      r.scope = SCOPE_DEVICE;
+      r.addr = line_addr(line, 1) + 8;
+      r.amo_op = AMO_ADD;
+      r.amo_size = AMO_SIZE_64;
+      r.data[64+:64] = 64'd1;
+      list.push_back(issue_raw(1, r, 1'b0));
+      list.push_back(issue(1, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0));
+    end
+    wait_all(list);
+    foreach (list[i]) if (list[i].error) tb_fail("request behind a parked atomic got error=1");
+  endtask
+
+  // Message passing on lines of odd home only (the release must reach both slices)
+  task automatic test_dr3();
+    line_t data_line;
+    line_t flag_line;
+    for (int k = 0; k < 4; k++) begin
+      data_line = find_line(2 * k + 1, -1, 64'hf2000 + 256 * k);
+      flag_line = find_line(2 * ((k + 2) % 4), -1, 64'hf3000 + 256 * k);
+      litmus_pair(k, (k + 1) % NumChiplets, data_line, flag_line, 4);
+    end
+    expect_checks(16);
+  endtask
+
+  // A store parked behind a read miss on a line that other chiplets contend for
+  task automatic test_dr5();
+    line_t line;
+    bhr_tb_txn list[$];
+    longint worst;
+    line = find_line(3, -1, 64'hf4000);
+    for (int round = 0; round < 6; round++) begin
+      for (int c = 0; c < NumChiplets; c++) begin
+        list.push_back(issue(c, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, c % 2), '0, '0));
+        list.push_back(issue(c, 0, OP_STORE, scope_e'(round % 3), line_addr(line, c % 2), random_mask(),
+                             random_data()));
+      end
+    end
+    wait_all(list);
+    worst = 0;
+    foreach (list[i]) if (list[i].latency() > worst) worst = list[i].latency();
+    measure("parked_store_worst_latency", worst, 2000);
+    expect_checks(24);
+  endtask
+
+  // Read errors on takes: each ends its wait with an error response and nothing hangs
+  task automatic test_dr6();
+    line_t line;
+    bhr_tb_txn list[$];
+    line = find_line(7, -1, 64'hf5000);
+    rd_err_left[line] = 3;
+    for (int c = 0; c < NumChiplets; c++) begin
+      list.push_back(issue(c, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0));
+      list.push_back(issue(c, 0, OP_STORE, SCOPE_DEVICE, line_addr(line, 1), random_mask(), random_data()));
+    end
+    wait_all(list);
+    list.delete();
+    for (int c = 0; c < NumChiplets; c++) list.push_back(issue(c, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 1), '0, '0));
+    wait_all(list);
+    if (stat_read_errors == 0) tb_fail("no read error was injected");
+    if (rd_err_left[line] != 0) $display("NOTE %0d injected read errors unused", rd_err_left[line]);
+  endtask
+
+  // (a) Release after a chiplet store parked behind a load miss to the same line
+  task automatic test_release_parked();
+    line_t line;
+    bhr_tb_txn load;
+    bhr_tb_txn store;
+    bhr_tb_txn rel;
+    sector_data_t got;
+    line = 64'hf6000;
+    for (int round = 0; round < 8; round++) begin
+      line = find_line(round % NumSlices, -1, line + 1);
+      load = issue(1, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0);
+      store = issue(1, 0, OP_STORE, SCOPE_CHIPLET, line_addr(line, 0), '1, random_data());
+      rel = issue(1, 0, OP_RELEASE, SCOPE_DEVICE, '0, '0, '0);
+      wait_txn(rel);
+      do_acquire(3, SCOPE_DEVICE);
+      do_load(3, line_addr(line, 0), SCOPE_CHIPLET, got);
+      if (got != store.req.data) tb_fail($sformatf("round %0d: acquire after release read stale data", round));
+    end
+    expect_checks(16);
+  endtask
+
+  // (e) Tokens spread over every slice, then a writer and late responders
+  task automatic test_late_tokens();
+    line_t line;
+    bhr_tb_txn list[$];
+    line = 64'hf7000;
+    for (int round = 0; round < 6; round++) begin
+      line = find_line(round % NumSlices, -1, line + 1);
+      for (int c = 0; c < NumChiplets; c++) list.push_back(issue(c, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0));
+      wait_all(list);
+      list.delete();
+      list.push_back(issue(round % NumChiplets, 0, OP_STORE, SCOPE_DEVICE, line_addr(line, 0), '1,
+                           random_data()));
+      for (int c = 0; c < NumChiplets; c++) list.push_back(issue(c, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 1), '0, '0));
+      wait_all(list);
+      list.delete();
+    end
+    expect_checks(40);
+  endtask
+
+  // Short timeouts so misses escalate to persistent requests
+  task automatic short_timeouts();
+    for (int s = 0; s < NumSlices; s++) begin
+      apb_write(s, RegTimeout, 32'd8);
+      apb_write(s, RegBackoff, 32'd1);
+    end
+  endtask
+
+  // (f) Evictions of a shared line while other chiplets contend for it
+  task automatic test_evict_race();
+    line_t hot;
+    line_t fill[$];
+    bhr_tb_txn list[$];
+    short_timeouts();
+    hot = find_line(0, -1, 64'hf8000);
+    fill.push_back(find_line_in_set(0, int'(set_index(hot)), hot + 1));
+    while (fill.size() < Ways + 8) fill.push_back(find_line_in_set(0, int'(set_index(hot)), fill[$] + 1));
+    for (int round = 0; round < 4; round++) begin
+      list.push_back(issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(hot, 0), '0, '0));
+      wait_all(list);
+      foreach (fill[i]) list.push_back(issue(0, 1, OP_LOAD, SCOPE_CHIPLET, line_addr(fill[i], 0), '0, '0));
+      for (int c = 1; c < NumChiplets; c++) begin
+        for (int k = 0; k < 4; k++) begin
+          list.push_back(issue(c, 0, OP_STORE, SCOPE_CHIPLET, line_addr(hot, 1), random_mask(), random_data()));
+          list.push_back(issue(c, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(hot, 0), '0, '0));
+        end
+      end
+      wait_all(list);
+    end
+    expect_checks(40);
+  endtask
+
+  // (g) Every chiplet stores to one line with short timeouts
+  task automatic test_two_persistent();
+    line_t line;
+    bhr_tb_txn list[$];
+    short_timeouts();
+    line = find_line(5, -1, 64'hf9000);
+    for (int round = 0; round < 10; round++) begin
+      for (int c = 0; c < NumChiplets; c++) begin
+        list.push_back(issue(c, 0, OP_STORE, SCOPE_DEVICE, line_addr(line, round % 2), random_mask(),
+                             random_data()));
+        list.push_back(issue(c, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0));
+      end
+    end
+    wait_all(list);
+    if (!cover_hits.exists("two_persistent_same_line")) begin
+      $display("NOTE two persistent requests for one line were not seen at the same time");
+    end
+    expect_checks(40);
+  endtask
+
+  // (h) Device release while a buffered store waits in persistent mode
+  task automatic test_release_persistent();
+    line_t line;
+    bhr_tb_txn list[$];
+    bhr_tb_txn store;
+    bhr_tb_txn rel;
+    sector_data_t got;
+    short_timeouts();
+    line = find_line(2, -1, 64'hfa000);
+    for (int round = 0; round < 6; round++) begin
+      for (int c = 1; c < NumChiplets; c++) begin
+        list.push_back(issue(c, 0, OP_STORE, SCOPE_DEVICE, line_addr(line, 1), random_mask(), random_data()));
+      end
+      store = issue(0, 0, OP_STORE, SCOPE_CHIPLET, line_addr(line, 0), '1, random_data());
+      wait_txn(store);
+      rel = issue(0, 0, OP_RELEASE, SCOPE_DEVICE, '0, '0, '0);
+      wait_txn(rel);
+      do_acquire(2, SCOPE_DEVICE);
+      do_load(2, line_addr(line, 0), SCOPE_CHIPLET, got);
+      if (got != store.req.data) tb_fail($sformatf("round %0d: stale data after a release", round));
+      wait_all(list);
+      list.delete();
+    end
+    expect_checks(6);
+  endtask
+
+  // (i) Far atomics on a line owned on other chiplets
+  task automatic test_far_atomic();
+    line_t line;
+    xbar_req_t r;
+    bhr_tb_txn list[$];
+    bhr_tb_txn t;
+    sector_data_t got;
+    longint unsigned base;
+    bit seen[longint unsigned];
+    int unsigned per_chiplet;
+    per_chiplet = 8;
+    line = find_line(6, -1, 64'hfb000);
+    base = 64'h1000;
+    do_store(1, line_addr(line, 0), SCOPE_DEVICE, '1, sector_data_t'(base));
+    $display("[%0d] %0d atomic adds from every chiplet on a line owned by chiplet 1", tb_cycle,
+             per_chiplet);
+    for (int i = 0; i < per_chiplet; i++) begin
+      for (int c = 0; c < NumChiplets; c++) begin
+        r = '0;
+        r.op = OP_ATOMIC;
+        r.scope = SCOPE_DEVICE;
+        r.addr = line_addr(line, 0);
+        r.amo_op = AMO_ADD;
+        r.amo_size = AMO_SIZE_64;
+        r.data[63:0] = 64'd1;
+        list.push_back(issue_raw(c, r, 1'b0));
+      end
+    end
+    wait_all(list);
+    foreach (list[i]) begin
+      if (list[i].error) tb_fail("atomic add got error=1");
+      if (seen.exists(list[i].rdata[63:0])) tb_fail($sformatf("two atomics returned %h", list[i].rdata[63:0]));
+      seen[list[i].rdata[63:0]] = 1'b1;
+      if (list[i].rdata[63:0] < base || list[i].rdata[63:0] >= base + list.size()) begin
+        tb_fail($sformatf("atomic returned %h, outside the sequence", list[i].rdata[63:0]));
+      end
+    end
+    do_load(3, line_addr(line, 0), SCOPE_DEVICE, got);
+    if (got[63:0] != base + list.size()) begin
+      tb_fail($sformatf("counter %h after %0d adds, expected %h", got[63:0], list.size(), base + list.size()));
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Registers
+
+  task automatic test_registers();
+    logic [31:0] value;
+    logic slverr;
+    for (int s = 0; s < NumSlices; s++) begin
+      apb_read(s, RegId, value);
+      if (value[31:16] != 16'h4248 || value[15:8] != 8'd1 || value[1:0] != 2'b11) begin
+        tb_fail($sformatf("slice %0d: ID %h", s, value));
+      end
+      apb_read(s, RegConfig, value);
+      if (value != {8'($clog2(Sets)), 8'(Tokens), 8'(Ways), 8'(s)}) begin
+        tb_fail($sformatf("slice %0d: CONFIG %h", s, value));
+      end
+      apb_read(s, RegCtrl, value);
+      if (value != 32'h3) tb_fail($sformatf("slice %0d: CTRL reset %h", s, value));
+      apb_read(s, RegTimeout, value);
+      if (value != 32'd96) tb_fail($sformatf("slice %0d: TIMEOUT reset %h", s, value));
+      apb_read(s, RegBackoff, value);
+      if (value != 32'h1f) tb_fail($sformatf("slice %0d: BACKOFF reset %h", s, value));
+      apb_read(s, RegStatus, value);
+      if (value[0] != 1'b1 || value[1] != 1'b0) tb_fail($sformatf("slice %0d: STATUS %h", s, value));
+      apb_read(s, RegIrqStatus, value);
+      if (value != 32'h0) tb_fail($sformatf("slice %0d: IRQ_STATUS %h after reset", s, value));
+      apb_read(s, RegErrInfo, value);
+      if (value != 32'h0) tb_fail($sformatf("slice %0d: ERR_INFO %h after reset", s, value));
+      apb_write(s, RegTimeout, 32'hffff_f123);
+      apb_read(s, RegTimeout, value);
+      if (value != 32'h123) tb_fail($sformatf("slice %0d: TIMEOUT reads %h", s, value));
+      apb_write(s, RegTimeout, 32'd96);
+      apb_write(s, RegBackoff, 32'hffff_ffea);
+      apb_read(s, RegBackoff, value);
+      if (value != 32'h0a) tb_fail($sformatf("slice %0d: BACKOFF reads %h", s, value));
+      apb_write(s, RegBackoff, 32'h1f);
+      apb_write(s, RegIrqEnable, 32'hf);
+      apb_read(s, RegIrqEnable, value);
+      if (value != 32'hf) tb_fail($sformatf("slice %0d: IRQ_ENABLE reads %h", s, value));
+      if (irq[s] !== 1'b0) tb_fail($sformatf("slice %0d: irq_o high with no error", s));
+      apb_write(s, RegIrqEnable, 32'h0);
+      apb_access(s, 1'b0, 12'h03c, '0, value, slverr);
+      if (slverr !== 1'b1) tb_fail($sformatf("slice %0d: unmapped read without PSLVERR", s));
+      apb_access(s, 1'b1, 12'h7f0, 32'h1, value, slverr);
+      if (slverr !== 1'b1) tb_fail($sformatf("slice %0d: unmapped write without PSLVERR", s));
+    end
+  endtask
+
+  //--------------------------------------------------------------------------
+  // Dispatch
+
+  initial begin
+    bit done;
+    int unsigned stall;
+    rst_n = 1'b1;
+    tb_cycle = 0;
+    #1 rst_n = 1'b0;
+    for (int c = 0; c < NumChiplets; c++) hbm_ready_delay[c] = 20;
+    bhr_model_init(0);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("ops=%d", ops_per_stream));
+    void'($value$plusargs("rsp_stall=%d", rsp_stall));
+    if ($value$plusargs("axi_stall=%d", stall)) begin
+      hbm_ar_stall = stall;
+      hbm_aw_stall = stall;
+      hbm_w_stall = stall;
+      hbm_b_stall = stall;
+    end
+    $display("[0] test %s, watchdog %0d cycles", test_name, watchdog);
+    repeat (10) @(negedge clk);
+    rst_n = 1'b1;
+    wait_mem_ready();
+    ready_cycle = tb_cycle;
+    $display("[%0d] memory-ready", tb_cycle);
+    done = 1'b1;
+    case (test_name)
+      "smoke": test_smoke();
+      "random": test_random();
+      "random_backpressure": test_random_backpressure();
+      "evict": test_evict();
+      "mshr_full": test_mshr_full();
+      "wcb_full": test_wcb_full();
+      "targets_full": test_targets_full();
+      "axi_errors": test_axi_errors();
+      "malformed": test_malformed();
+      "reset": test_reset();
+      "litmus": test_litmus();
+      "measure_hit": test_measure_hit();
+      "measure_remote": test_measure_remote();
+      "measure_release": test_measure_release();
+      "hammer": test_hammer();
+      "hot_line": test_hot_line();
+      "hammer_backpressure": test_hammer_backpressure();
+      "dr1": test_dr1();
+      "dr2": test_dr2();
+      "dr3": test_dr3();
+      "dr5": test_dr5();
+      "dr6": test_dr6();
+      "release_parked": test_release_parked();
+      "late_tokens": test_late_tokens();
+      "evict_race": test_evict_race();
+      "two_persistent": test_two_persistent();
+      "release_persistent": test_release_persistent();
+      "far_atomic": test_far_atomic();
+      "registers": test_registers();
+      default: begin
+        tb_fail($sformatf("unknown test %s", test_name));
+        done = 1'b0;
+      end
+    endcase
+    idle(20);
+    $display("[%0d] test %s finished", tb_cycle, test_name);
+    finish_test(done);
+  end

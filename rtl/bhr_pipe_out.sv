@@ -1,0 +1,141 @@
+// Pipeline output data at P4
+
+`include "bhr_assert.svh"
+
+module bhr_pipe_out
+  import bhr_pkg::*;
+#(
+    parameter bit ATOMICS_EN = 1'b1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Operation
+    input mshr_target_t tgt_i,
+    input logic         amo_i,
+    input logic         zero_i,
+    input logic         bypass_i,
+    input logic         bypass_sector_i,
+    input logic         push_payload_i,
+    input logic         push_has_data_i,
+
+    // Data gathered at P3
+    input line_data_t array_i,
+    input logic       wcb_valid_i,
+    input line_data_t wcb_i,
+    input line_mask_t wcb_mask_i,
+    input line_data_t payload_i,
+
+    // Results
+    output sector_data_t rsp_data_o,
+    output line_data_t   line_o,
+    output line_data_t   push_data_o
+);
+
+  localparam int unsigned LaneBits = 32;
+  localparam int unsigned Lanes = SectorBits / LaneBits;
+  localparam int unsigned LaneIdxW = $clog2(Lanes);
+
+  line_data_t merged;
+  sector_data_t sector;
+  logic [LaneIdxW-1:0] lane_lo;
+  logic [LaneIdxW-1:0] lane_hi;
+  logic wide;
+  logic [63:0] old_value;
+  logic [63:0] new_value;
+  logic amo_write;
+  sector_data_t amo_sector;
+  sector_data_t amo_rsp;
+
+  // Target fields used by the MSHR file only
+  logic unused_fields;
+  assign unused_fields = ^{tgt_i.id, tgt_i.op, tgt_i.scope};
+
+  // Merge buffered bytes over the array's line
+  always_comb begin
+    merged = array_i;
+    for (int unsigned byte_idx = 0; byte_idx < LineBytes; byte_idx++) begin
+      if (wcb_valid_i && wcb_mask_i[byte_idx]) begin
+        merged[byte_idx*8+:8] = wcb_i[byte_idx*8+:8];
+      end
+    end
+  end
+
+  assign sector = merged[tgt_i.sector*SectorBits+:SectorBits];
+
+  // Operand lanes of the atomic
+  assign lane_lo = tgt_i.offset[SectorOffsetW-1:2];
+  assign lane_hi = lane_lo | LaneIdxW'(1);
+  assign wide = (tgt_i.amo_size == AMO_SIZE_64);
+  assign old_value = {
+    wide ? sector[lane_hi*LaneBits+:LaneBits] : 32'd0, sector[lane_lo*LaneBits+:LaneBits]
+  };
+
+  if (ATOMICS_EN) begin : g_alu
+    bhr_amo_alu u_alu (
+        .op_i     (tgt_i.amo_op),
+        .size_i   (tgt_i.amo_size),
+        .old_i    (old_value),
+        .operand_i(tgt_i.operand),
+        .compare_i(tgt_i.compare),
+        .new_o    (new_value),
+        .write_o  (amo_write)
+    );
+  end else begin : g_no_alu
+    logic unused_amo;
+    assign unused_amo = ^{tgt_i.operand, tgt_i.compare, tgt_i.amo_op};
+    assign new_value  = old_value;
+    assign amo_write  = 1'b0;
+  end
+
+  // Result lanes written back, old value returned at the operand lanes
+  always_comb begin
+    amo_sector = sector;
+    amo_rsp = '0;
+    amo_rsp[lane_lo*LaneBits+:LaneBits] = old_value[31:0];
+    if (amo_write) begin
+      amo_sector[lane_lo*LaneBits+:LaneBits] = new_value[31:0];
+    end
+    if (wide) begin
+      amo_rsp[lane_hi*LaneBits+:LaneBits] = old_value[63:32];
+      if (amo_write) begin
+        amo_sector[lane_hi*LaneBits+:LaneBits] = new_value[63:32];
+      end
+    end
+  end
+
+  always_comb begin
+    line_o = merged;
+    if (amo_i) begin
+      line_o[tgt_i.sector*SectorBits+:SectorBits] = amo_sector;
+    end
+  end
+
+  // Response data
+  always_comb begin
+    if (zero_i) begin
+      rsp_data_o = '0;
+    end else if (bypass_i) begin
+      rsp_data_o = payload_i[bypass_sector_i*SectorBits+:SectorBits];
+    end else if (amo_i) begin
+      rsp_data_o = amo_rsp;
+    end else begin
+      rsp_data_o = sector;
+    end
+  end
+
+  // Token message data
+  always_comb begin
+    if (!push_has_data_i) begin
+      push_data_o = '0;
+    end else if (push_payload_i) begin
+      push_data_o = payload_i;
+    end else begin
+      push_data_o = array_i;
+    end
+  end
+
+  `BHR_ASSERT(out_amo_aligned, !amo_i || !wide || !tgt_i.offset[2], clk_i, rst_ni)
+  `BHR_ASSERT(out_amo_offset, !amo_i || (tgt_i.offset[1:0] == 2'b00), clk_i, rst_ni)
+
+endmodule

@@ -2,84 +2,856 @@
 
 `include "bhr_assert.svh"
 
+// Assertions are disabled by the asynchronous reset, sampled on the clock
+// verilator lint_off SYNCASYNCNET
 module bhr_home_agent
   import bhr_pkg::*;
 (
-  input  logic          clk_i,
-  input  logic          rst_ni,
-  input  slice_id_t     slice_id_i,
-  input  logic          mem_ready_i,
+    input logic      clk_i,
+    input logic      rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input slice_id_t slice_id_i,
+    input logic      mem_ready_i,
 
-  // Transient requests for lines homed here
-  input  logic          req_valid_i,
-  output logic          req_ready_o,
-  input  ring_req_msg_t req_i,
+    // Transient requests for lines homed here
+    input  logic          req_valid_i,
+    output logic          req_ready_o,
+    // Requests come here by line, so the kind, mask and attempt are not needed
+    // verilator lint_off UNUSEDSIGNAL
+    input  ring_req_msg_t req_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Write-backs and token returns
-  input  logic          rsp_valid_i,
-  output logic          rsp_ready_o,
-  input  rsp_pkt_t      rsp_i,
+    // Write-backs and token returns
+    input  logic     rsp_valid_i,
+    output logic     rsp_ready_o,
+    input  rsp_pkt_t rsp_i,
 
-  // Replies toward caches
-  output logic          rsv_valid_o,
-  output slice_id_t     rsv_dest_o,
-  input  logic          rsv_ready_i,
-  output logic          rsv_cancel_o,
-  output slice_id_t     rsv_cancel_dest_o,
-  output logic          push_valid_o,
-  output rsp_pkt_t      push_o,
+    // Replies toward caches
+    output logic      rsv_valid_o,
+    output slice_id_t rsv_dest_o,
+    input  logic      rsv_ready_i,
+    output logic      rsv_cancel_o,
+    output slice_id_t rsv_cancel_dest_o,
+    output logic      push_valid_o,
+    output rsp_pkt_t  push_o,
 
-  // Persistent table state
-  input  ptable_entry_t [NumSlices-1:0] pt_entries_i,
-  input  logic          pt_act_valid_i,
-  input  slice_id_t     pt_act_slice_i,
-  input  logic          pt_deact_valid_i,
-  input  slice_id_t     pt_deact_slice_i,
+    // Persistent table state
+    input ptable_entry_t [NumSlices-1:0] pt_entries_i,
+    input logic                          pt_act_valid_i,
+    input slice_id_t                     pt_act_slice_i,
+    input logic                          pt_deact_valid_i,
+    input slice_id_t                     pt_deact_slice_i,
 
-  // AXI write address
-  output logic                axi_awvalid_o,
-  input  logic                axi_awready_i,
-  output logic [AxiIdW-1:0]   axi_awid_o,
-  output addr_t               axi_awaddr_o,
-  output logic [7:0]          axi_awlen_o,
-  output logic [2:0]          axi_awsize_o,
-  output logic [1:0]          axi_awburst_o,
-  output axi_user_t           axi_awuser_o,
+    // AXI write address
+    output logic                   axi_awvalid_o,
+    input  logic                   axi_awready_i,
+    output logic      [AxiIdW-1:0] axi_awid_o,
+    output addr_t                  axi_awaddr_o,
+    output logic      [       7:0] axi_awlen_o,
+    output logic      [       2:0] axi_awsize_o,
+    output logic      [       1:0] axi_awburst_o,
+    output axi_user_t              axi_awuser_o,
 
-  // AXI write data
-  output logic                axi_wvalid_o,
-  input  logic                axi_wready_i,
-  output logic [AxiDataW-1:0] axi_wdata_o,
-  output logic [AxiStrbW-1:0] axi_wstrb_o,
-  output logic                axi_wlast_o,
+    // AXI write data
+    output logic                axi_wvalid_o,
+    input  logic                axi_wready_i,
+    output logic [AxiDataW-1:0] axi_wdata_o,
+    output logic [AxiStrbW-1:0] axi_wstrb_o,
+    output logic                axi_wlast_o,
 
-  // AXI write response
-  input  logic                axi_bvalid_i,
-  output logic                axi_bready_o,
-  input  logic [AxiIdW-1:0]   axi_bid_i,
-  input  axi_resp_e           axi_bresp_i,
+    // AXI write response
+    input  logic                   axi_bvalid_i,
+    output logic                   axi_bready_o,
+    input  logic      [AxiIdW-1:0] axi_bid_i,
+    input  axi_resp_e              axi_bresp_i,
 
-  // AXI read address
-  output logic                axi_arvalid_o,
-  input  logic                axi_arready_i,
-  output logic [AxiIdW-1:0]   axi_arid_o,
-  output addr_t               axi_araddr_o,
-  output logic [7:0]          axi_arlen_o,
-  output logic [2:0]          axi_arsize_o,
-  output logic [1:0]          axi_arburst_o,
+    // AXI read address
+    output logic               axi_arvalid_o,
+    input  logic               axi_arready_i,
+    output logic  [AxiIdW-1:0] axi_arid_o,
+    output addr_t              axi_araddr_o,
+    output logic  [       7:0] axi_arlen_o,
+    output logic  [       2:0] axi_arsize_o,
+    output logic  [       1:0] axi_arburst_o,
 
-  // AXI read data
-  input  logic                axi_rvalid_i,
-  output logic                axi_rready_o,
-  input  logic [AxiIdW-1:0]   axi_rid_i,
-  input  logic [AxiDataW-1:0] axi_rdata_i,
-  input  axi_resp_e           axi_rresp_i,
-  input  logic                axi_rlast_i,
-  input  axi_user_t           axi_ruser_i,
+    // AXI read data
+    input  logic                     axi_rvalid_i,
+    output logic                     axi_rready_o,
+    input  logic      [  AxiIdW-1:0] axi_rid_i,
+    input  logic      [AxiDataW-1:0] axi_rdata_i,
+    input  axi_resp_e                axi_rresp_i,
+    input  logic                     axi_rlast_i,
+    input  axi_user_t                axi_ruser_i,
 
-  // Error log
-  output err_event_t          rd_err_o,
-  output err_event_t          wr_err_o
+    // Error log
+    output err_event_t rd_err_o,
+    output err_event_t wr_err_o
 );
+
+  localparam int unsigned ReadEntries = 8;
+  localparam int unsigned WriteEntries = 8;
+  localparam int unsigned ReadIdxW = $clog2(ReadEntries);
+  localparam int unsigned WriteIdxW = $clog2(WriteEntries);
+  localparam int unsigned ReadCntW = $clog2(ReadEntries + 1);
+  localparam logic [2:0] BurstSize64 = 3'd6;
+  localparam logic [1:0] BurstIncr = 2'b01;
+
+  typedef logic [ReadIdxW-1:0] read_idx_t;
+  typedef logic [WriteIdxW-1:0] write_idx_t;
+  typedef logic [ReadEntries-1:0] read_mask_t;
+  typedef logic [WriteEntries-1:0] write_mask_t;
+  typedef logic [ReadCntW-1:0] read_cnt_t;
+
+  typedef enum logic [2:0] {
+    RD_IDLE,
+    RD_RESERVE_WAIT,
+    RD_MEMWAIT,
+    RD_RESERVE_REPLY,
+    RD_ISSUE,
+    RD_READ
+  } rd_state_e;
+
+  // A take on its way through the lookup stages
+  typedef struct packed {
+    logic      persistent;
+    line_t     line;
+    slice_id_t dest;
+    logic      sector;
+  } take_t;
+
+  function automatic read_idx_t lowest_read(read_mask_t mask);
+    read_idx_t index;
+    index = '0;
+    for (int i = ReadEntries - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = read_idx_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic slice_id_t lowest_slice(slice_mask_t mask);
+    slice_id_t index;
+    index = '0;
+    for (int i = NumSlices - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = slice_id_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Take tracker, one entry per AXI read id
+  rd_state_e [ReadEntries-1:0] rd_state_q;
+  rd_state_e [ReadEntries-1:0] rd_state_d;
+  line_t [ReadEntries-1:0] rd_line_q;
+  slice_id_t [ReadEntries-1:0] rd_dest_q;
+  logic [ReadEntries-1:0] rd_persistent_q;
+  logic [ReadEntries-1:0] rd_sector_q;
+  logic [ReadEntries-1:0] rd_spoiled_q;
+  logic [ReadEntries-1:0] rd_spoiled_d;
+  logic [ReadEntries-1:0] rd_rerr_q;
+  logic [ReadEntries-1:0] rd_rerr_d;
+  write_mask_t [ReadEntries-1:0] rd_wait_q;
+  write_mask_t [ReadEntries-1:0] rd_wait_d;
+  read_mask_t rd_busy;
+  read_mask_t rd_free;
+
+  for (genvar e = 0; e < ReadEntries; e++) begin : g_read_busy
+    assign rd_busy[e] = (rd_state_q[e] != RD_IDLE);
+  end
+  assign rd_free = ~rd_busy;
+
+  // Persistent entries of lines homed here, one per slice
+  slice_mask_t ph_act_pend_q;
+  slice_mask_t ph_act_pend_d;
+  slice_mask_t ph_active_q;
+  slice_mask_t ph_active_d;
+  slice_mask_t ph_credit_q;
+  slice_mask_t ph_credit_d;
+  slice_mask_t ph_take_q;
+  slice_mask_t ph_take_d;
+  slice_mask_t ph_cancel_q;
+  slice_mask_t ph_cancel_d;
+
+  // Write path
+  logic wr_alloc_valid;
+  logic wr_alloc_ready;
+  write_idx_t wr_alloc_idx;
+  write_mask_t wr_busy;
+  line_t [WriteEntries-1:0] wr_lines;
+  write_mask_t wr_done;
+  logic ar_valid_q;
+  read_idx_t ar_idx_q;
+
+  //--------------------------------------------------------------------------------------------
+  // Lookup stages A (filter read), B (compare), C (decide)
+
+  logic a_valid_q;
+  take_t a_q;
+  logic b_valid_q;
+  take_t b_q;
+  logic c_valid_q;
+  take_t c_q;
+  logic c_take_match_q;
+  slice_mask_t c_winners_q;
+
+  read_cnt_t free_count;
+  read_cnt_t inflight;
+  logic admit;
+  logic take_from_table;
+  slice_id_t take_slice;
+  logic a_load;
+  take_t a_d;
+
+  always_comb begin
+    free_count = '0;
+    for (int e = 0; e < ReadEntries; e++) begin
+      free_count += read_cnt_t'(rd_free[e]);
+    end
+  end
+
+  // Admit only while every take in flight can still find a free entry
+  assign inflight = read_cnt_t'(a_valid_q) + read_cnt_t'(b_valid_q) + read_cnt_t'(c_valid_q);
+  assign admit = mem_ready_i && (free_count > inflight);
+  assign take_from_table = admit && (ph_take_q != '0);
+  assign take_slice = lowest_slice(ph_take_q);
+  assign req_ready_o = admit && (ph_take_q == '0);
+  assign a_load = take_from_table || (req_valid_i && req_ready_o);
+
+  always_comb begin
+    if (take_from_table) begin
+      a_d = '{
+          persistent: 1'b1,
+          line: pt_entries_i[take_slice].line,
+          dest: take_slice,
+          sector: 1'b0
+      };
+    end else begin
+      a_d = '{persistent: 1'b0, line: req_i.line, dest: req_i.requester, sector: req_i.sector};
+    end
+  end
+
+  // Compare against takes in flight and persistent entries
+  logic c_alloc;
+  logic b_take_match;
+  slice_mask_t b_winners;
+
+  always_comb begin
+    b_take_match = c_alloc && (c_q.line == b_q.line);
+    for (int e = 0; e < ReadEntries; e++) begin
+      if (rd_busy[e] && (rd_line_q[e] == b_q.line)) begin
+        b_take_match = 1'b1;
+      end
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      b_winners[s] = pt_entries_i[s].valid && (pt_entries_i[s].line == b_q.line);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q      <= 1'b0;
+      a_q            <= '0;
+      b_valid_q      <= 1'b0;
+      b_q            <= '0;
+      c_valid_q      <= 1'b0;
+      c_q            <= '0;
+      c_take_match_q <= 1'b0;
+      c_winners_q    <= '0;
+    end else begin
+      a_valid_q <= a_load;
+      if (a_load) begin
+        a_q <= a_d;
+      end
+      b_valid_q <= a_valid_q;
+      if (a_valid_q) begin
+        b_q <= a_q;
+      end
+      c_valid_q <= b_valid_q;
+      if (b_valid_q) begin
+        c_q            <= b_q;
+        c_take_match_q <= b_take_match;
+        c_winners_q    <= b_winners;
+      end
+    end
+  end
+
+  // Memory-token filter
+  logic  filter_zero;
+  logic  filter_set;
+  line_t filter_set_line;
+  logic  filter_clear;
+  line_t filter_clear_line;
+
+  bhr_home_filter u_filter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lkp_valid_i  (a_valid_q),
+      .lkp_line_i   (a_q.line),
+      .lkp_zero_o   (filter_zero),
+      .set_valid_i  (filter_set),
+      .set_line_i   (filter_set_line),
+      .clear_valid_i(filter_clear),
+      .clear_line_i (filter_clear_line)
+  );
+
+  // Drop a request that memory cannot serve or that a take already covers
+  logic c_drop;
+  read_idx_t c_idx;
+  slice_id_t c_dest;
+
+  assign c_drop = filter_zero
+                  || (!c_q.persistent && c_take_match_q)
+                  || (c_q.persistent && (c_winners_q == '0));
+  assign c_alloc = c_valid_q && !c_drop;
+  assign c_idx = lowest_read(rd_free);
+  assign c_dest = c_q.persistent ? lowest_slice(c_winners_q) : c_q.dest;
+
+  //--------------------------------------------------------------------------------------------
+  // Return stage: forward to a persistent winner or queue the write
+
+  logic ra_valid_q;
+  rsp_pkt_t ra_q;
+  slice_mask_t ra_winners;
+  slice_id_t ra_winner;
+  logic ra_has_winner;
+  logic ra_forward;
+  logic ra_advance;
+  read_mask_t ra_read_match;
+
+  always_comb begin
+    for (int s = 0; s < NumSlices; s++) begin
+      ra_winners[s] = ph_active_q[s] && pt_entries_i[s].valid
+                      && (pt_entries_i[s].line == ra_q.hdr.line);
+    end
+    for (int e = 0; e < ReadEntries; e++) begin
+      ra_read_match[e] = ra_valid_q && rd_busy[e] && (rd_line_q[e] == ra_q.hdr.line);
+    end
+  end
+
+  assign ra_winner = lowest_slice(ra_winners);
+  assign ra_has_winner = (ra_winners != '0);
+  assign ra_forward = ra_has_winner && ph_credit_q[ra_winner];
+  // A forward always wins the push port
+  assign ra_advance = ra_valid_q && (ra_forward || wr_alloc_ready);
+  assign rsp_ready_o = mem_ready_i && (!ra_valid_q || ra_advance);
+  assign wr_alloc_valid = ra_valid_q && !ra_forward;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ra_valid_q <= 1'b0;
+      ra_q       <= '0;
+    end else begin
+      if (rsp_valid_i && rsp_ready_o) begin
+        ra_valid_q <= 1'b1;
+        ra_q       <= rsp_i;
+      end else if (ra_advance) begin
+        ra_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign filter_clear = ra_advance;
+  assign filter_clear_line = ra_q.hdr.line;
+
+  //--------------------------------------------------------------------------------------------
+  // Response credit reservations, for takes and for persistent forwards
+
+  logic rs_valid_q;
+  logic rs_forward_q;
+  read_idx_t rs_read_q;
+  slice_id_t rs_slice_q;
+  slice_id_t rs_dest_q;
+  logic rs_prefer_forward_q;
+  logic rs_fire;
+  logic rs_load;
+  read_mask_t rs_read_want;
+  slice_mask_t rs_forward_want;
+  logic rs_pick_forward;
+  read_idx_t rs_pick_read;
+  slice_id_t rs_pick_slice;
+
+  for (genvar e = 0; e < ReadEntries; e++) begin : g_rsv_want
+    assign rs_read_want[e] = (rd_state_q[e] inside {RD_RESERVE_WAIT, RD_RESERVE_REPLY});
+  end
+  assign rs_forward_want = ph_active_q & ~ph_credit_q
+                           & ~((rs_valid_q && rs_forward_q) ? slice_mask_t'(1) << rs_slice_q : '0);
+
+  assign rs_fire = rs_valid_q && rsv_ready_i;
+  assign rs_pick_read = lowest_read(rs_read_want);
+  assign rs_pick_slice = lowest_slice(rs_forward_want);
+  assign rs_pick_forward = (rs_forward_want != '0) && (rs_prefer_forward_q || (rs_read_want == '0));
+  assign rs_load = !rs_valid_q && mem_ready_i && ((rs_read_want != '0) || (rs_forward_want != '0));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rs_valid_q          <= 1'b0;
+      rs_forward_q        <= 1'b0;
+      rs_read_q           <= '0;
+      rs_slice_q          <= '0;
+      rs_dest_q           <= '0;
+      rs_prefer_forward_q <= 1'b0;
+    end else begin
+      if (rs_load) begin
+        rs_valid_q          <= 1'b1;
+        rs_forward_q        <= rs_pick_forward;
+        rs_read_q           <= rs_pick_read;
+        rs_slice_q          <= rs_pick_slice;
+        rs_dest_q           <= rs_pick_forward ? rs_pick_slice : rd_dest_q[rs_pick_read];
+        rs_prefer_forward_q <= !rs_pick_forward;
+      end else if (rs_fire) begin
+        rs_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign rsv_valid_o = rs_valid_q;
+  assign rsv_dest_o  = rs_dest_q;
+
+  //--------------------------------------------------------------------------------------------
+  // AR channel: a take waits for every earlier write to its line
+
+  read_mask_t ar_ready_mask;
+  logic ar_fire;
+  logic ar_load;
+  read_idx_t ar_pick;
+
+  for (genvar e = 0; e < ReadEntries; e++) begin : g_ar_ready
+    assign ar_ready_mask[e] = (rd_state_q[e] == RD_ISSUE) && (rd_wait_q[e] == '0)
+                              && !ra_read_match[e];
+  end
+
+  assign ar_fire = ar_valid_q && axi_arready_i;
+  assign ar_load = (!ar_valid_q || ar_fire) && mem_ready_i && (ar_ready_mask != '0);
+  assign ar_pick = lowest_read(ar_ready_mask);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_idx_q   <= '0;
+    end else begin
+      if (ar_load) begin
+        ar_valid_q <= 1'b1;
+        ar_idx_q   <= ar_pick;
+      end else if (ar_fire) begin
+        ar_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign axi_arvalid_o = ar_valid_q;
+  assign axi_arid_o = AxiIdW'(ar_idx_q);
+  assign axi_araddr_o = {rd_line_q[ar_idx_q], {LineOffsetW{1'b0}}};
+  assign axi_arlen_o = 8'd1;
+  assign axi_arsize_o = BurstSize64;
+  assign axi_arburst_o = BurstIncr;
+
+  //--------------------------------------------------------------------------------------------
+  // R channel: the first beat waits in RAM, the last one in the reply register
+
+  logic r_fire;
+  read_idx_t r_idx;
+  logic r_error;
+  logic rep_valid_q;
+  read_idx_t rep_idx_q;
+  logic [AxiDataW-1:0] rep_beat1_q;
+  axi_user_t rep_user_q;
+  logic rep_error_q;
+  logic rep_done;
+  logic [AxiDataW-1:0] rep_beat0;
+
+  assign r_idx = read_idx_t'(axi_rid_i);
+  assign r_error = axi_rresp_i inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
+  assign axi_rready_o = mem_ready_i && (!rep_valid_q || rep_done);
+  assign r_fire = axi_rvalid_i && axi_rready_o;
+
+  bhr_ram_1r1w #(
+      .Depth(ReadEntries),
+      .Width(AxiDataW)
+  ) u_first_beat (
+      .clk_i  (clk_i),
+      .re_i   (r_fire && axi_rlast_i),
+      .raddr_i(r_idx),
+      .rdata_o(rep_beat0),
+      .we_i   (r_fire && !axi_rlast_i),
+      .waddr_i(r_idx),
+      .wdata_i(axi_rdata_i)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rep_valid_q <= 1'b0;
+      rep_idx_q   <= '0;
+      rep_beat1_q <= '0;
+      rep_user_q  <= '0;
+      rep_error_q <= 1'b0;
+    end else begin
+      if (r_fire && axi_rlast_i) begin
+        rep_valid_q <= 1'b1;
+        rep_idx_q   <= r_idx;
+        rep_beat1_q <= axi_rdata_i;
+        rep_user_q  <= axi_ruser_i;
+        rep_error_q <= rd_rerr_q[r_idx] || r_error;
+      end else if (rep_done) begin
+        rep_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Reply: memory's tokens, MEMDONE when it held none, or an error
+  logic rep_empty;
+  logic rep_cancel;
+  rsp_pkt_t rep_pkt;
+
+  assign rep_empty  = !rep_error_q && (rep_user_q.count == '0);
+  // A persistent take that found nothing returns its credit
+  assign rep_cancel = rep_empty && rd_persistent_q[rep_idx_q];
+
+  always_comb begin
+    rep_pkt.hdr = '{
+        kind: (rep_empty ? RSP_MEMDONE : RSP_TOK),
+        dest: rd_dest_q[rep_idx_q],
+        agent: AGENT_CACHE,
+        src: slice_id_i,
+        line: rd_line_q[rep_idx_q],
+        count: (rep_error_q ? '0 : rep_user_q.count),
+        owner: (!rep_error_q && rep_user_q.owner),
+        dirty: 1'b0,
+        has_data: (!rep_error_q && rep_user_q.owner),
+        memory: 1'b1,
+        error: rep_error_q,
+        first_sector: rd_sector_q[rep_idx_q]
+    };
+    rep_pkt.data = {rep_beat1_q, rep_beat0};
+  end
+
+  assign filter_set = rep_done && !rep_error_q && !rd_spoiled_q[rep_idx_q];
+  assign filter_set_line = rd_line_q[rep_idx_q];
+
+  //--------------------------------------------------------------------------------------------
+  // Push port: forwards first, then replies, then MEMWAIT
+
+  read_mask_t memwait_want;
+  read_idx_t memwait_idx;
+  logic push_forward;
+  logic push_reply;
+  logic push_memwait;
+  rsp_pkt_t forward_pkt;
+  rsp_pkt_t memwait_pkt;
+
+  for (genvar e = 0; e < ReadEntries; e++) begin : g_memwait_want
+    assign memwait_want[e] = (rd_state_q[e] == RD_MEMWAIT);
+  end
+  assign memwait_idx  = lowest_read(memwait_want);
+
+  assign push_forward = ra_valid_q && ra_forward;
+  assign push_reply   = !push_forward && rep_valid_q && !rep_cancel;
+  assign push_memwait = !push_forward && !push_reply && (memwait_want != '0);
+
+  always_comb begin
+    forward_pkt = ra_q;
+    forward_pkt.hdr.dest = ra_winner;
+    forward_pkt.hdr.agent = AGENT_CACHE;
+    forward_pkt.hdr.src = slice_id_i;
+    forward_pkt.hdr.memory = 1'b0;
+    forward_pkt.hdr.error = 1'b0;
+
+    memwait_pkt.hdr = '{
+        kind: RSP_MEMWAIT,
+        dest: rd_dest_q[memwait_idx],
+        agent: AGENT_CACHE,
+        src: slice_id_i,
+        line: rd_line_q[memwait_idx],
+        count: '0,
+        owner: 1'b0,
+        dirty: 1'b0,
+        has_data: 1'b0,
+        memory: 1'b1,
+        error: 1'b0,
+        first_sector: rd_sector_q[memwait_idx]
+    };
+    memwait_pkt.data = '0;
+  end
+
+  assign push_valid_o = push_forward || push_reply || push_memwait;
+  assign push_o = push_forward ? forward_pkt : (push_reply ? rep_pkt : memwait_pkt);
+
+  // Cancel port: the reply first, so the R channel keeps draining
+  logic cancel_reply;
+  logic cancel_forward;
+  slice_id_t cancel_slice;
+
+  assign cancel_reply = rep_valid_q && rep_cancel;
+  assign cancel_forward = !cancel_reply && (ph_cancel_q != '0);
+  assign cancel_slice = lowest_slice(ph_cancel_q);
+  assign rsv_cancel_o = cancel_reply || cancel_forward;
+  assign rsv_cancel_dest_o = cancel_reply ? rd_dest_q[rep_idx_q] : cancel_slice;
+
+  assign rep_done = rep_valid_q && (rep_cancel || push_reply);
+
+  //--------------------------------------------------------------------------------------------
+  // Take tracker updates
+
+  write_mask_t c_wait;
+
+  // Writes accepted before the take was allocated, including one allocated this cycle
+  always_comb begin
+    for (int w = 0; w < WriteEntries; w++) begin
+      c_wait[w] = wr_busy[w] && !wr_done[w] && (wr_lines[w] == c_q.line);
+    end
+    if (wr_alloc_valid && wr_alloc_ready && (ra_q.hdr.line == c_q.line)) begin
+      c_wait[wr_alloc_idx] = 1'b1;
+    end
+  end
+
+  always_comb begin
+    rd_state_d   = rd_state_q;
+    rd_spoiled_d = rd_spoiled_q;
+    rd_rerr_d    = rd_rerr_q;
+    rd_wait_d    = rd_wait_q;
+
+    for (int e = 0; e < ReadEntries; e++) begin
+      rd_wait_d[e] = rd_wait_q[e] & ~wr_done;
+      // A write queued while the take waits is ordered ahead of it
+      if (wr_alloc_valid && wr_alloc_ready && ra_read_match[e]) begin
+        rd_wait_d[e][wr_alloc_idx] = 1'b1;
+      end
+      // A return accepted while the take is in flight keeps the filter clear
+      if (ra_advance && ra_read_match[e]) begin
+        rd_spoiled_d[e] = 1'b1;
+      end
+    end
+
+    // One credit at a time: the MEMWAIT credit is used before the reply credit is reserved
+    if (rs_fire && !rs_forward_q) begin
+      rd_state_d[rs_read_q] = (rd_state_q[rs_read_q] == RD_RESERVE_WAIT) ? RD_MEMWAIT : RD_ISSUE;
+    end
+
+    if (push_memwait) begin
+      rd_state_d[memwait_idx] = RD_RESERVE_REPLY;
+    end
+
+    if (ar_load) begin
+      rd_state_d[ar_pick] = RD_READ;
+    end
+
+    if (r_fire && !axi_rlast_i && r_error) begin
+      rd_rerr_d[r_idx] = 1'b1;
+    end
+
+    if (rep_done) begin
+      rd_state_d[rep_idx_q] = RD_IDLE;
+    end
+
+    if (c_alloc) begin
+      rd_state_d[c_idx]   = c_q.persistent ? RD_RESERVE_REPLY : RD_RESERVE_WAIT;
+      rd_spoiled_d[c_idx] = 1'b0;
+      rd_rerr_d[c_idx]    = 1'b0;
+      rd_wait_d[c_idx]    = c_wait;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_state_q      <= {ReadEntries{RD_IDLE}};
+      rd_line_q       <= '0;
+      rd_dest_q       <= '0;
+      rd_persistent_q <= '0;
+      rd_sector_q     <= '0;
+      rd_spoiled_q    <= '0;
+      rd_rerr_q       <= '0;
+      rd_wait_q       <= '0;
+    end else begin
+      rd_state_q   <= rd_state_d;
+      rd_spoiled_q <= rd_spoiled_d;
+      rd_rerr_q    <= rd_rerr_d;
+      rd_wait_q    <= rd_wait_d;
+      if (c_alloc) begin
+        rd_line_q[c_idx]       <= c_q.line;
+        rd_dest_q[c_idx]       <= c_dest;
+        rd_persistent_q[c_idx] <= c_q.persistent;
+        rd_sector_q[c_idx]     <= c_q.sector;
+      end
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Persistent entries of lines homed here
+
+  slice_mask_t deact_now;
+  slice_mask_t credit_used;
+
+  assign deact_now   = pt_deact_valid_i ? (slice_mask_t'(1) << pt_deact_slice_i) : '0;
+  assign credit_used = (ra_advance && ra_forward) ? (slice_mask_t'(1) << ra_winner) : '0;
+
+  always_comb begin
+    ph_act_pend_d = ph_act_pend_q;
+    ph_active_d   = ph_active_q;
+    ph_credit_d   = ph_credit_q & ~credit_used;
+    ph_take_d     = ph_take_q;
+    ph_cancel_d   = ph_cancel_q;
+
+    // The table shows the entry no later than the cycle after the activation pulse
+    for (int s = 0; s < NumSlices; s++) begin
+      if (ph_act_pend_q[s]) begin
+        ph_act_pend_d[s] = 1'b0;
+        if (pt_entries_i[s].valid && (home_slice(pt_entries_i[s].line) == slice_id_i)) begin
+          ph_active_d[s] = 1'b1;
+          ph_take_d[s]   = 1'b1;
+        end
+      end
+    end
+    if (pt_act_valid_i) begin
+      ph_act_pend_d[pt_act_slice_i] = 1'b1;
+    end
+
+    if (take_from_table) begin
+      ph_take_d[take_slice] = 1'b0;
+    end
+    // Tokens written to memory for a winner without a free credit are taken back for it
+    if (ra_advance && !ra_forward && ra_has_winner) begin
+      ph_take_d[ra_winner] = 1'b1;
+    end
+
+    if (rs_fire && rs_forward_q) begin
+      if (ph_active_q[rs_slice_q] && !deact_now[rs_slice_q]) begin
+        ph_credit_d[rs_slice_q] = 1'b1;
+      end else begin
+        ph_cancel_d[rs_slice_q] = 1'b1;
+      end
+    end
+
+    if (cancel_forward) begin
+      ph_cancel_d[cancel_slice] = 1'b0;
+    end
+
+    // Deactivation returns the unused credit
+    for (int s = 0; s < NumSlices; s++) begin
+      if (deact_now[s]) begin
+        ph_act_pend_d[s] = 1'b0;
+        ph_active_d[s]   = 1'b0;
+        ph_take_d[s]     = 1'b0;
+        if (ph_credit_q[s] && !credit_used[s]) begin
+          ph_credit_d[s] = 1'b0;
+          ph_cancel_d[s] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ph_act_pend_q <= '0;
+      ph_active_q   <= '0;
+      ph_credit_q   <= '0;
+      ph_take_q     <= '0;
+      ph_cancel_q   <= '0;
+    end else begin
+      ph_act_pend_q <= ph_act_pend_d;
+      ph_active_q   <= ph_active_d;
+      ph_credit_q   <= ph_credit_d;
+      ph_take_q     <= ph_take_d;
+      ph_cancel_q   <= ph_cancel_d;
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Write path
+
+  bhr_home_write #(
+      .Entries(WriteEntries)
+  ) u_write (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mem_ready_i  (mem_ready_i),
+      .alloc_valid_i(wr_alloc_valid),
+      .alloc_ready_o(wr_alloc_ready),
+      .alloc_idx_o  (wr_alloc_idx),
+      .alloc_pkt_i  (ra_q),
+      .busy_o       (wr_busy),
+      .lines_o      (wr_lines),
+      .done_o       (wr_done),
+      .ar_valid_i   (ar_valid_q),
+      .ar_line_i    (rd_line_q[ar_idx_q]),
+      .axi_awvalid_o(axi_awvalid_o),
+      .axi_awready_i(axi_awready_i),
+      .axi_awid_o   (axi_awid_o),
+      .axi_awaddr_o (axi_awaddr_o),
+      .axi_awlen_o  (axi_awlen_o),
+      .axi_awsize_o (axi_awsize_o),
+      .axi_awburst_o(axi_awburst_o),
+      .axi_awuser_o (axi_awuser_o),
+      .axi_wvalid_o (axi_wvalid_o),
+      .axi_wready_i (axi_wready_i),
+      .axi_wdata_o  (axi_wdata_o),
+      .axi_wstrb_o  (axi_wstrb_o),
+      .axi_wlast_o  (axi_wlast_o),
+      .axi_bvalid_i (axi_bvalid_i),
+      .axi_bready_o (axi_bready_o),
+      .axi_bid_i    (axi_bid_i),
+      .axi_bresp_i  (axi_bresp_i),
+      .wr_err_o     (wr_err_o)
+  );
+
+  // Read error log
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_err_o <= '0;
+    end else begin
+      rd_err_o.valid <= rep_done && rep_error_q;
+      rd_err_o.kind  <= ERR_AXI_READ;
+      rd_err_o.line  <= rd_line_q[rep_idx_q];
+    end
+  end
+
+  //--------------------------------------------------------------------------------------------
+  // Assertions
+
+  // Handshakes
+  `BHR_ASSERT_HANDSHAKE(home_ar_stable, axi_arvalid_o, axi_arready_i, {axi_arid_o, axi_araddr_o},
+                        clk_i, rst_ni)
+  `BHR_ASSERT_HANDSHAKE(home_rsv_stable, rsv_valid_o, rsv_ready_i, rsv_dest_o, clk_i, rst_ni)
+  `BHR_ASSERT_KNOWN(home_valids_known, {req_ready_o, rsp_ready_o, rsv_valid_o, rsv_cancel_o,
+                                        push_valid_o, axi_arvalid_o, axi_rready_o}, clk_i, rst_ni)
+
+  // Nothing moves before memory is ready
+  `BHR_ASSERT(
+      home_idle_before_ready,
+      mem_ready_i || !(req_ready_o || rsp_ready_o || rsv_valid_o || push_valid_o || axi_arvalid_o || axi_rready_o),
+      clk_i, rst_ni)
+
+  // Inputs are what the ring stop promises
+  `BHR_ASSERT(home_req_kind, !req_valid_i || (req_i.kind inside {REQ_GETS, REQ_GETX}), clk_i,
+              rst_ni)
+  `BHR_ASSERT(home_rsp_kind,
+              !rsp_valid_i || ((rsp_i.hdr.kind == RSP_TOK) && (rsp_i.hdr.agent == AGENT_HOME)),
+              clk_i, rst_ni)
+  `BHR_ASSERT(home_rsp_tokens, !rsp_valid_i || (rsp_i.hdr.count <= token_cnt_t'(Tokens)), clk_i,
+              rst_ni)
+
+  // Queues and tables
+  `BHR_ASSERT(home_alloc_has_entry, !c_alloc || (rd_free != '0), clk_i, rst_ni)
+  `BHR_ASSERT(home_r_expected,
+              !r_fire || ((int'(axi_rid_i) < int'(ReadEntries)) && (rd_state_q[r_idx] == RD_READ)),
+              clk_i, rst_ni)
+  `BHR_ASSERT(home_rep_entry, !rep_valid_q || (rd_state_q[rep_idx_q] == RD_READ), clk_i, rst_ni)
+  `BHR_ASSERT(home_ar_entry, !ar_valid_q || (rd_state_q[ar_idx_q] == RD_READ), clk_i, rst_ni)
+  `BHR_ASSERT(home_cancel_single, !(rs_fire && rs_forward_q && ph_cancel_q[rs_slice_q]), clk_i,
+              rst_ni)
+  `BHR_ASSERT(home_credit_single, (ph_credit_q & ph_cancel_q) == '0, clk_i, rst_ni)
+
+  // Never more than T tokens in one message
+  `BHR_ASSERT(home_push_tokens, !push_valid_o || (push_o.hdr.count <= token_cnt_t'(Tokens)), clk_i,
+              rst_ni)
+  `BHR_ASSERT(home_memory_owner_counted,
+              !rep_valid_q || rep_error_q || !rep_user_q.owner || (rep_user_q.count != '0), clk_i,
+              rst_ni)
+
+  // No take while an earlier write to its line is outstanding
+  for (genvar w = 0; w < WriteEntries; w++) begin : g_order_check
+    `BHR_ASSERT(home_take_after_write,
+                !(ar_load && wr_busy[w] && (wr_lines[w] == rd_line_q[ar_pick])), clk_i, rst_ni)
+  end
 
 endmodule

@@ -39,8 +39,8 @@
   int snoop_owners[line_t];
 
   function automatic void snoop_rsp(ring_rsp_t f, string where);
-    if (f.valid !== 1'b1 || f.hdr.kind != RSP_TOK) return;
-    if (f.hdr.has_data && f.last) return;
+    // Count each packet once, at its head slot (every packet takes a whole slot pair)
+    if (f.valid !== 1'b1 || f.pair_head !== 1'b1 || f.hdr.kind != RSP_TOK) return;
     if (f.hdr.count > Tokens) begin
       tb_fail($sformatf("%s: TOK for line %h carries %0d tokens", where, f.hdr.line, f.hdr.count));
     end

@@ -458,8 +458,7 @@
         tb_fail("a request was accepted before memory-ready");
       end
     end
-    $display("NOTE first request accepted %0d cycles after memory-ready",
-             first_accept(list) - longint'(ready_cycle));
+    measure("first_accept_after_ready", first_accept(list) - longint'(ready_cycle), 0);
     final_sweep(pool);
     expect_checks(NumChiplets * pool.size() * 2);
   endtask

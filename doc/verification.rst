@@ -1,0 +1,369 @@
+Verification
+============
+
+The slice is verified at the top level in an eight-slice system: four chiplets of two
+``bhr_l2_slice`` instances each, joined by the two rings, with crossbar, die-to-die and HBM
+models around them. Loads are checked against a scoped memory model written in C and called over
+DPI. The testbench uses only the ports and the package, so it reads no RTL state, and every
+expected value comes from the model or from the test's own arithmetic.
+
+The system testbench lives in ``dv/sys`` and the model in ``dv/model``. Unit testbenches of the
+harder units sit beside them in ``dv`` and are not described here.
+
+System testbench
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Part
+     - What it does
+   * - Rings
+     - Slices sit on both rings in id order. An on-die hop is a direct connection. Between slice
+       2c+1 and slice 2c+2 (mod 8) both rings pass through 7 register stages in addition to the
+       stop's own register, so a crossing costs 8 cycles stop to stop. The stages carry every
+       struct unchanged and are cleared by reset. A trip round either ring takes 36 cycles.
+   * - Crossbar models
+     - One request queue per slice port and any number of request streams per chiplet. A line goes
+       to ``cache_slice(c, line)``. A release, and also an acquire, goes to both slices of the
+       chiplet and completes when both have answered. Ids are drawn from a free pool per port.
+       Response backpressure is random, with the percentage set by ``+rsp_stall=N``.
+   * - HBM models
+     - One AXI4 slave per chiplet with one port per slice. Reads and writes are performed in the
+       order they complete at the controller: a read when its address is accepted, a write when
+       its last data beat arrives. Responses follow 150 cycles later, with many transactions in
+       flight. AR, AW and W ready and B valid are held low at random (``+axi_stall=N``), and
+       chosen reads or writes return SLVERR. The controller implements the memory contract of the
+       interface specification: metadata starts at all T tokens with the owner, a read takes the
+       tokens, a failed read leaves them, and a write adds them even when it fails.
+   * - Memory-ready
+     - Each controller raises its own ready a set number of cycles after reset. Every slice gets
+       the AND of the four, gated by reset.
+   * - Register driver
+     - Two-phase APB transfers on each slice's register port. The interrupt is checked after
+       each enable and clear.
+
+Checkers
+~~~~~~~~
+
+Every test runs these checks on every cycle, in addition to the RTL's own assertions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Fails when
+   * - Response matching
+     - A response carries an id with no outstanding request, or an op other than the request's.
+   * - Error responses
+     - A malformed request is answered without ``error`` or with nonzero data, or a request is
+       answered with ``error`` while no memory error was injected on its line.
+   * - Scoped memory model
+     - A load returns a byte that the model does not allow (see below).
+   * - Memory-ready
+     - Before memory-ready, a slice raises ``xbar_req_ready_o`` or ``xbar_rsp_valid_o``, issues an
+       AXI request, raises ``rready`` or ``bready``, or drives a valid flit on any ring.
+   * - AXI form
+     - A burst is not line aligned, not INCR, not 64 bytes a beat, is longer than two beats, or
+       reaches the controller of another chiplet than the line's home. WLAST is wrong. A one-beat
+       write has a strobe set.
+   * - Memory tokens
+     - A write brings a line's memory count above T, returns a second owner, or returns the owner
+       with a count of 0. A take is issued while a write to the same line is outstanding.
+   * - Ring tokens
+     - On any cycle, the tokens at memory plus the tokens in TOK packets on every ring link and
+       crossing stage exceed T for a line, or more than one owner token is seen there. A TOK
+       packet carries the owner without data. Packets are counted once, at their pair head slot.
+       Tokens inside the slices cannot be seen, so this bound is one-sided but exact.
+   * - Watchdog
+     - The test has not finished within its cycle limit (``+watchdog=N``).
+
+A test prints ``TEST PASSED`` only when it finished before the watchdog and no check failed. It
+also prints a summary of model checks, AXI traffic and cover point counts.
+
+Scoped memory model
+-------------------
+
+The model keeps every accepted store with its acceptance time, acknowledgement time and a bound
+on when it became visible device-wide. A device store is visible when acknowledged. A chiplet
+store is bounded by the answer of its slice to the next device release, or by the acknowledgement
+of a later device store of the same slice to the same line.
+
+A load from chiplet c accepted at cycle a and answered at cycle r is checked per byte:
+
+1. The load must see every store of chiplet c to its line accepted before a (requests to a line
+   are performed in acceptance order, and one slice per chiplet holds the line), and every store
+   whose visibility bound is before a.
+2. A store is overwritten when one of those stores follows it: from the same chiplet and accepted
+   later, or from another chiplet and accepted after the store's bound.
+3. The load may return any store that is not overwritten and was accepted before a (same chiplet)
+   or before r (other chiplets). It may return memory's earlier value only if nothing must be
+   seen.
+
+Rule 1 is strict enough to catch a stale read after a device-scope release and acquire, because
+the reader's data load is accepted after the writer's release was answered. Lines with an
+injected memory error or an atomic are not checked by the model. The tests that use them check
+their own results. The full rules are in ``dv/model/README.rst``.
+
+Running the tests
+-----------------
+
+Each line of ``dv/sys/tests.list`` names a test, its top, file list, seed and status, and its
+plusargs. ``+test=NAME`` selects the test. The file list ``dv/sys/bhr_sys.f`` includes the shipped
+RTL list and then the testbench and the C model. ``dv/sys/bhr_sys_randinit.f`` adds a random
+start state for every register of the slices (a simulator option). Runs use fixed seeds, and
+random runs are short so that the suite stays within a few minutes on eight cores.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - What it covers
+   * - ``sys_smoke``
+     - Every chiplet stores to and loads lines of all eight homes, then loads them all after
+       device releases.
+   * - ``sys_random_s1``, ``_s2``
+     - Four streams per chiplet of random loads, stores, releases and acquires at every scope on
+       24 shared lines, then a sweep of loads from every chiplet.
+   * - ``sys_random_randinit``
+     - The same from a random start state.
+   * - ``sys_random_backpressure``
+     - The same with 30% crossbar response and AXI backpressure.
+   * - ``sys_evict``
+     - 40 lines in one set of one slice: dirty write-backs and token-only returns, then reads.
+   * - ``sys_mshr_full``
+     - 136 loads to distinct lines queued at one slice, more than its 64 MSHRs.
+   * - ``sys_wcb_full``
+     - Chiplet stores to 28 lines owned on another chiplet, more than the 16 buffer entries,
+       with loads forwarding from them, then a device release.
+   * - ``sys_targets_full``
+     - 20 loads and stores to one missing line, over the per-line limit of 8 loads and 4
+       parked requests.
+   * - ``sys_axi_errors``
+     - A read error on a take (error response, ``ERR_INFO``, ``ERR_ADDR``, interrupt), a read
+       error on a line with a buffered store followed by a device release (it completes with
+       ``error``), and write errors on write-backs.
+   * - ``sys_malformed``
+     - Unknown ops, scope 3, misaligned atomics, and an atomic with ``CTRL.atomics`` clear, each
+       answered with an error and no effect on the line.
+   * - ``sys_reset``, ``sys_reset_randinit``
+     - Device reset in mid-traffic, the four controllers ready at different cycles, and a
+       request waiting at every port when memory-ready rises.
+   * - ``sys_litmus``
+     - Message passing between chiplet pairs with data and flag lines of all four home parity
+       combinations. The writer stores data, releases at device scope and stores the flag. The
+       reader polls the flag with device loads, acquires, and must read the new data.
+   * - ``sys_registers``
+     - Reset values, read-write fields, unmapped offsets and the interrupt on every slice.
+   * - ``sys_hammer``
+     - All eight slices hammer four lines (two per home parity) with loads and stores while
+       batches of misses keep every MSHR busy.
+   * - ``sys_hot_line``
+     - Alternating loads and stores on one hot line from every chiplet.
+   * - ``sys_hammer_backpressure``
+     - The hammer with 50% response backpressure and AXI backpressure.
+   * - ``sys_dr1`` to ``sys_dr6``
+     - Directed cases of the design review findings, below.
+   * - ``sys_release_parked``
+     - A device release right behind a chiplet store parked behind a load miss to the same line.
+       Another chiplet then acquires and must read the store.
+   * - ``sys_late_tokens``
+     - Tokens spread over every chiplet, then a writer, so that late responders send tokens to
+       a retired MSHR.
+   * - ``sys_evict_race``
+     - A shared line is evicted by set conflicts while other chiplets contend for it with short
+       timeouts, so evictions meet persistent requests.
+   * - ``sys_two_persistent``
+     - Every chiplet stores to one line with an 8-cycle timeout, so persistent requests for one
+       line overlap.
+   * - ``sys_release_persistent``
+     - A device release after a chiplet store whose miss has escalated to a persistent request.
+   * - ``sys_far_atomic``
+     - 32 atomic adds from all chiplets on a line owned by another chiplet. Every old value is
+       distinct and within the sequence, and the final value is the sum.
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 26 62
+
+   * - Finding
+     - Test
+     - Stimulus and check
+   * - DR-1
+     - ``sys_dr1``
+     - Load, then a chiplet store of bytes 0 to 7, while another chiplet stores bytes 8 to 15 at
+       device scope and takes the line. A later load must return the buffered bytes.
+   * - DR-2
+     - ``sys_dr2``
+     - A load miss, an atomic parked behind it and another load, on eight lines. All complete.
+   * - DR-3
+     - ``sys_dr3``
+     - Message passing with data lines of odd home, which only the releases sent to both slices
+       make visible.
+   * - DR-4, R2-1
+     - ``sys_evict``, ``sys_evict_race``, ``sys_random_*``
+     - Token returns and write-backs racing takes, checked by the memory and ring token checks.
+   * - DR-5
+     - ``sys_dr5``
+     - A load and a store from every chiplet on one line, repeated. Measured worst latency.
+   * - DR-6
+     - ``sys_dr6``
+     - Three read errors on one line under loads and device stores from every chiplet. Nothing
+       hangs, and later loads succeed.
+   * - DR-7
+     - ``sys_hammer_backpressure``, ``sys_wcb_full``
+     - Holds under response backpressure and a full buffer. Measured worst latency.
+   * - DR-8, R2-4
+     - ``sys_reset``
+     - Reset in mid-traffic and staggered controller ready.
+   * - DR-9
+     - ``sys_evict_race``
+     - Evictions meeting persistent requests.
+   * - DR-10, DR-11
+     - ``sys_hammer``, ``sys_hot_line``
+     - Measured worst latency with every MSHR busy.
+   * - DR-12
+     - ``sys_measure_remote``
+     - Measured remote reads.
+   * - DR-13
+     - ``sys_measure_hit``
+     - Measured read hit latency at one request per cycle.
+   * - R2-2
+     - ``sys_release_parked``
+     - As above.
+   * - R2-3
+     - ``sys_axi_errors``
+     - The buffered store case above.
+   * - R2-5, R2-6
+     - ``sys_hammer``, ``sys_hot_line``
+     - Measured worst latency.
+
+Measured targets
+~~~~~~~~~~~~~~~~
+
+Each figure is printed as ``MEASURE name value limit`` and fails its test above the limit.
+Latency is counted from the cycle the port accepts the request to the cycle it delivers the
+response, with the response ready held high unless the test says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 24 10 36
+
+   * - Figure
+     - Test
+     - Limit
+     - Stimulus
+   * - ``read_hit_latency``
+     - ``sys_measure_hit``
+     - 8
+     - 256 loads to 16 resident lines, one per cycle
+   * - ``read_hit_stall_cycles``
+     - ``sys_measure_hit``
+     - 0
+     - Cycles in which that stream was not accepted
+   * - ``remote_read_neighbour``
+     - ``sys_measure_remote``
+     - 48
+     - Load of a line written and released by the next chiplet
+   * - ``remote_read_opposite``
+     - ``sys_measure_remote``
+     - 48
+     - The same from two chiplets away
+   * - ``release_empty_latency``
+     - ``sys_measure_release``
+     - 4
+     - Device and chiplet releases with an empty buffer
+   * - ``hammer_worst_latency``
+     - ``sys_hammer``
+     - 2,000
+     - Every request of the hammer, hot and background
+   * - ``hot_line_worst_latency``
+     - ``sys_hot_line``
+     - 2,000
+     - The same on one line
+   * - ``hammer_backpressure_worst_latency``
+     - ``sys_hammer_backpressure``
+     - 2,000
+     - The hammer under backpressure
+   * - ``parked_store_worst_latency``
+     - ``sys_dr5``
+     - 2,000
+     - Stores parked behind read misses
+   * - ``first_accept_after_ready``
+     - ``sys_reset``
+     - 0
+     - Cycles from memory-ready to the first acceptance, with requests waiting
+
+The remote read figure includes the predictor. A read whose first attempt went to a wrong
+prediction is not separated yet.
+
+Cover points
+------------
+
+The testbench counts these events and prints them as ``COVER name count``. The ones marked SVA are
+also cover properties on slice 0's ports, which Verilator counts with ``--coverage-user``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - Cover point
+     - Event
+     - Tests
+   * - ``xbar_req_backpressure`` (SVA)
+     - Request valid while ready is low
+     - ``sys_targets_full``, ``sys_mshr_full``
+   * - ``xbar_rsp_backpressure`` (SVA)
+     - Response valid while ready is low
+     - ``*_backpressure``
+   * - ``axi_token_only_write`` (SVA)
+     - One-beat write with strobes low
+     - ``sys_evict``
+   * - ``axi_writeback`` (SVA)
+     - Two-beat write
+     - ``sys_evict``
+   * - ``axi_ar_backpressure``
+     - Read address waiting
+     - ``*_backpressure``
+   * - ``axi_read_error`` (SVA), ``axi_write_error``
+     - Error responses delivered
+     - ``sys_axi_errors``, ``sys_dr6``
+   * - ``irq`` (SVA)
+     - Interrupt raised
+     - ``sys_axi_errors``
+   * - ``more_than_64_outstanding``
+     - A slice holds more accepted requests than it has MSHRs
+     - ``sys_mshr_full``
+   * - ``gets_first_attempt``, ``getx_first_attempt``
+     - Transient requests on the rings
+     - all
+   * - ``gets_retry``, ``getx_retry``
+     - Retried transient requests
+     - ``sys_hammer``, ``sys_two_persistent``
+   * - ``pact``, ``pdeact``
+     - Persistent request activated and deactivated
+     - ``sys_two_persistent``, ``sys_release_persistent``
+   * - ``two_persistent_same_line``
+     - Two slices hold persistent requests for one line at once
+     - ``sys_two_persistent``
+   * - ``memwait``, ``memdone``
+     - Home started or finished a memory read without tokens
+     - all
+   * - ``tok_from_memory``, ``tok_error``, ``tok_owner_dirty``
+     - Token packets from memory, with the error flag, and dirty owner hand-offs
+     - ``sys_random_*``, ``sys_dr6``
+
+Known failures
+--------------
+
+Every system test is listed as ``known`` while the slice RTL is being completed. The list is kept
+in the report of each test run and in ``dv/sys/tests.list``.

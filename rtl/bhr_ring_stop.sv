@@ -5,10 +5,10 @@
 module bhr_ring_stop
   import bhr_pkg::*;
 (
-  input  logic      clk_i,
-  input  logic      rst_ni,
-  input  slice_id_t slice_id_i,
-  input  logic      mem_ready_i,
+  input logic      clk_i,
+  input logic      rst_ni,
+  input slice_id_t slice_id_i,
+  input logic      mem_ready_i,
 
   // Clockwise ring
   input  ring_req_t ring_cw_req_i,
@@ -87,5 +87,576 @@ module bhr_ring_stop
   input  logic     hrsp_ready_i,
   output rsp_pkt_t hrsp_o
 );
+
+  // A local source waits this many cycles before it reserves a slot. The worst-case wait to
+  // inject on one ring and class is then WaitBound + (NumSlices - 1) + R cycles, where R is the
+  // ring latency (36 in the eight-slice system, so 51 cycles), provided the flit already in the
+  // reserved slot sinks on its pass. Every further pass that flit makes adds R.
+  localparam int unsigned WaitBound = 8;
+
+  // Queue sizes
+  localparam int unsigned PartEntries = 2;
+  localparam int unsigned PmsgEntries = 2 * NumSlices;
+  localparam int unsigned ReplyEntries = 8;
+  localparam int unsigned HomeReplyEntries = 4;
+  localparam int unsigned EvictEntries = 4;
+  localparam int unsigned CwSources = NumSlices / 2;
+  localparam int unsigned CcwSources = NumSlices - 1 - CwSources;
+  localparam int unsigned CwEjectEntries = CwSources * CreditsPerSource;
+  localparam int unsigned CcwEjectEntries = (CcwSources > 0) ? CcwSources * CreditsPerSource : 1;
+  localparam int unsigned LocalEjectEntries = CreditsPerSource;
+
+  // Response sources
+  localparam int unsigned SrcReply = 0;
+  localparam int unsigned SrcHome = 1;
+  localparam int unsigned SrcEvict = 2;
+  localparam int unsigned Sources = 3;
+
+  localparam int unsigned PartCountW = $clog2(PartEntries + 1);
+  localparam int unsigned PmsgCountW = $clog2(PmsgEntries + 1);
+
+  logic        enable;
+  slice_mask_t self_bit;
+  slice_mask_t cw_route;
+
+  assign enable   = mem_ready_i;
+  assign self_bit = slice_mask_t'(1) << slice_id_i;
+
+  // Find the destinations reached clockwise
+  always_comb begin
+    for (int unsigned dest = 0; dest < NumSlices; dest++) begin
+      cw_route[dest] = (slice_id_t'(dest) != slice_id_i) &&
+          route_clockwise(slice_id_i, slice_id_t'(dest));
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Request class
+  // ---------------------------------------------------------------------------------------------
+
+  ring_req_msg_t                  treq_cw;
+  ring_req_msg_t                  treq_ccw;
+  ring_req_msg_t                  preq_cw;
+  ring_req_msg_t                  preq_ccw;
+  logic                           treq_local;
+  logic                           preq_local;
+  logic                           treq_take;
+  logic                           preq_take;
+
+  logic                           tcw_valid;
+  logic                           tccw_valid;
+  logic                           tloc_valid;
+  logic                           pcw_valid;
+  logic                           pccw_valid;
+  ring_req_msg_t                  tcw_head;
+  ring_req_msg_t                  tccw_head;
+  ring_req_msg_t                  tloc_head;
+  ring_req_msg_t                  pcw_head;
+  ring_req_msg_t                  pccw_head;
+  logic                           tcw_pop;
+  logic                           tccw_pop;
+  logic                           tloc_pop;
+  logic                           pcw_pop;
+  logic                           pccw_pop;
+  logic          [PartCountW-1:0] tcw_count;
+  logic          [PartCountW-1:0] tccw_count;
+  logic          [PartCountW-1:0] tloc_count;
+  logic          [PartCountW-1:0] pcw_count;
+  logic          [PartCountW-1:0] pccw_count;
+
+  // Split each message by ring; the local part never enters a ring
+  always_comb begin
+    treq_cw = treq_i;
+    treq_cw.dest = treq_i.dest & cw_route;
+    treq_ccw = treq_i;
+    treq_ccw.dest = treq_i.dest & ~cw_route & ~self_bit;
+    treq_local = ((treq_i.dest & self_bit) != '0) && (home_slice(treq_i.line) == slice_id_i);
+    preq_cw = preq_i;
+    preq_cw.dest = preq_i.dest & cw_route;
+    preq_ccw = preq_i;
+    preq_ccw.dest = preq_i.dest & ~cw_route & ~self_bit;
+    preq_local = (preq_i.dest & self_bit) != '0;
+  end
+
+  // Accept when every part queue has room
+  assign treq_ready_o = enable && (int'(tcw_count) < PartEntries)
+                        && (int'(tccw_count) < PartEntries) && (int'(tloc_count) < PartEntries);
+  assign preq_ready_o = enable && (int'(pcw_count) < PartEntries)
+                        && (int'(pccw_count) < PartEntries);
+  assign treq_take = treq_valid_i && treq_ready_o;
+  assign preq_take = preq_valid_i && preq_ready_o;
+
+  bhr_ring_fifo #(
+    .T    (ring_req_msg_t),
+    .Depth(PartEntries)
+  ) u_treq_cw (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (treq_take && (treq_cw.dest != '0)),
+    .data_i (treq_cw),
+    .pop_i  (tcw_pop),
+    .valid_o(tcw_valid),
+    .data_o (tcw_head),
+    .count_o(tcw_count)
+  );
+
+  bhr_ring_fifo #(
+    .T    (ring_req_msg_t),
+    .Depth(PartEntries)
+  ) u_treq_ccw (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (treq_take && (treq_ccw.dest != '0)),
+    .data_i (treq_ccw),
+    .pop_i  (tccw_pop),
+    .valid_o(tccw_valid),
+    .data_o (tccw_head),
+    .count_o(tccw_count)
+  );
+
+  bhr_ring_fifo #(
+    .T    (ring_req_msg_t),
+    .Depth(PartEntries)
+  ) u_treq_local (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (treq_take && treq_local),
+    .data_i (treq_i),
+    .pop_i  (tloc_pop),
+    .valid_o(tloc_valid),
+    .data_o (tloc_head),
+    .count_o(tloc_count)
+  );
+
+  bhr_ring_fifo #(
+    .T    (ring_req_msg_t),
+    .Depth(PartEntries)
+  ) u_preq_cw (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (preq_take && (preq_cw.dest != '0)),
+    .data_i (preq_cw),
+    .pop_i  (pcw_pop),
+    .valid_o(pcw_valid),
+    .data_o (pcw_head),
+    .count_o(pcw_count)
+  );
+
+  bhr_ring_fifo #(
+    .T    (ring_req_msg_t),
+    .Depth(PartEntries)
+  ) u_preq_ccw (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (preq_take && (preq_ccw.dest != '0)),
+    .data_i (preq_ccw),
+    .pop_i  (pccw_pop),
+    .valid_o(pccw_valid),
+    .data_o (pccw_head),
+    .count_o(pccw_count)
+  );
+
+  // Request lanes
+  logic          cw_arrive;
+  logic          cw_arrive_persistent;
+  ring_req_msg_t cw_arrive_msg;
+  logic          cw_eject;
+  logic          ccw_arrive;
+  logic          ccw_arrive_persistent;
+  ring_req_msg_t ccw_arrive_msg;
+  logic          ccw_eject;
+
+  bhr_ring_req_lane #(
+    .WaitBound(WaitBound)
+  ) u_req_cw (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .slice_id_i         (slice_id_i),
+    .enable_i           (enable),
+    .slot_i             (ring_cw_req_i),
+    .slot_o             (ring_cw_req_o),
+    .arrive_o           (cw_arrive),
+    .arrive_persistent_o(cw_arrive_persistent),
+    .arrive_msg_o       (cw_arrive_msg),
+    .eject_i            (cw_eject),
+    .tsrc_valid_i       (tcw_valid),
+    .tsrc_i             (tcw_head),
+    .tsrc_pop_o         (tcw_pop),
+    .psrc_valid_i       (pcw_valid),
+    .psrc_i             (pcw_head),
+    .psrc_pop_o         (pcw_pop)
+  );
+
+  bhr_ring_req_lane #(
+    .WaitBound(WaitBound)
+  ) u_req_ccw (
+    .clk_i              (clk_i),
+    .rst_ni             (rst_ni),
+    .slice_id_i         (slice_id_i),
+    .enable_i           (enable),
+    .slot_i             (ring_ccw_req_i),
+    .slot_o             (ring_ccw_req_o),
+    .arrive_o           (ccw_arrive),
+    .arrive_persistent_o(ccw_arrive_persistent),
+    .arrive_msg_o       (ccw_arrive_msg),
+    .eject_i            (ccw_eject),
+    .tsrc_valid_i       (tccw_valid),
+    .tsrc_i             (tccw_head),
+    .tsrc_pop_o         (tccw_pop),
+    .psrc_valid_i       (pccw_valid),
+    .psrc_i             (pccw_head),
+    .psrc_pop_o         (pccw_pop)
+  );
+
+  // Transient delivery: clockwise, counter-clockwise and local candidates
+  localparam int unsigned Candidates = 3;
+
+  logic          [Candidates-1:0] cand_valid;
+  ring_req_msg_t                  cand_msg   [Candidates];
+  logic          [Candidates-1:0] cand_snoop;
+  logic          [Candidates-1:0] cand_home;
+  logic          [Candidates-1:0] cand_grant;
+  logic          [           1:0] rotate_q;
+  logic          [           1:0] rotate_d;
+
+  assign cand_valid[0] = cw_arrive && !cw_arrive_persistent;
+  assign cand_valid[1] = ccw_arrive && !ccw_arrive_persistent;
+  assign cand_valid[2] = tloc_valid && enable;
+  assign cand_msg[0]   = cw_arrive_msg;
+  assign cand_msg[1]   = ccw_arrive_msg;
+  assign cand_msg[2]   = tloc_head;
+
+  always_comb begin
+    for (int unsigned cand = 0; cand < Candidates; cand++) begin
+      cand_snoop[cand] = cand_msg[cand].requester != slice_id_i;
+      cand_home[cand]  = home_slice(cand_msg[cand].line) == slice_id_i;
+    end
+  end
+
+  // Grant in rotating order; a flit that needs a busy or full queue keeps its bit
+  always_comb begin
+    logic snoop_used;
+    logic home_used;
+    int unsigned cand;
+    snoop_used = 1'b0;
+    home_used = 1'b0;
+    cand_grant = '0;
+    snp_valid_o = 1'b0;
+    hreq_valid_o = 1'b0;
+    snp_o = cand_msg[0];
+    hreq_o = cand_msg[0];
+    for (int unsigned offset = 0; offset < Candidates; offset++) begin
+      cand = int'(rotate_q) + offset;
+      if (cand >= Candidates) begin
+        cand = cand - Candidates;
+      end
+      if (cand_valid[cand]
+          && (!cand_snoop[cand] || (snp_ready_i && !snoop_used))
+          && (!cand_home[cand] || (hreq_ready_i && !home_used))) begin
+        cand_grant[cand] = 1'b1;
+        if (cand_snoop[cand]) begin
+          snoop_used = 1'b1;
+          snp_valid_o = 1'b1;
+          snp_o = cand_msg[cand];
+        end
+        if (cand_home[cand]) begin
+          home_used = 1'b1;
+          hreq_valid_o = 1'b1;
+          hreq_o = cand_msg[cand];
+        end
+      end
+    end
+  end
+
+  assign cw_eject  = cand_grant[0];
+  assign ccw_eject = cand_grant[1];
+  assign tloc_pop  = cand_grant[2];
+  assign rotate_d  = (rotate_q == 2'd2) ? 2'd0 : rotate_q + 2'd1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rotate_q <= '0;
+    end else begin
+      rotate_q <= rotate_d;
+    end
+  end
+
+  // Persistent messages: both rings and the local part, kept in arrival order
+  logic          [           2:0] pmsg_push;
+  ring_req_msg_t [           2:0] pmsg_data;
+  // The count is only watched by the queue's own checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [PmsgCountW-1:0] pmsg_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pmsg_push = {preq_take && preq_local, ccw_arrive_persistent, cw_arrive_persistent};
+  assign pmsg_data = {preq_i, ccw_arrive_msg, cw_arrive_msg};
+
+  bhr_ring_fifo #(
+    .T     (ring_req_msg_t),
+    .Depth (PmsgEntries),
+    .Pushes(3)
+  ) u_pmsg (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (pmsg_push),
+    .data_i (pmsg_data),
+    .pop_i  (pmsg_valid_o),
+    .valid_o(pmsg_valid_o),
+    .data_o (pmsg_o),
+    .count_o(pmsg_count)
+  );
+
+  // ---------------------------------------------------------------------------------------------
+  // Response class
+  // ---------------------------------------------------------------------------------------------
+
+  logic     [Sources-1:0] src_valid;
+  rsp_pkt_t               src_pkt         [Sources];
+  logic     [Sources-1:0] src_pop;
+  logic                   reply_credit_ok;
+  logic                   home_credit_ok;
+  logic                   evict_credit_ok;
+  logic                   evict_take;
+
+  // Local sources: cache replies, home replies and evictions
+  bhr_ring_src_queue #(
+    .Depth(ReplyEntries)
+  ) u_reply_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rsv_valid_i (crsv_valid_i),
+    .rsv_allow_i (enable && reply_credit_ok),
+    .rsv_ready_o (crsv_ready_o),
+    .cancel_i    (crsv_cancel_i),
+    .push_valid_i(cpush_valid_i),
+    .push_i      (cpush_i),
+    .pop_i       (src_pop[SrcReply]),
+    .valid_o     (src_valid[SrcReply]),
+    .pkt_o       (src_pkt[SrcReply])
+  );
+
+  bhr_ring_src_queue #(
+    .Depth(HomeReplyEntries)
+  ) u_home_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rsv_valid_i (hrsv_valid_i),
+    .rsv_allow_i (enable && home_credit_ok),
+    .rsv_ready_o (hrsv_ready_o),
+    .cancel_i    (hrsv_cancel_i),
+    .push_valid_i(hpush_valid_i),
+    .push_i      (hpush_i),
+    .pop_i       (src_pop[SrcHome]),
+    .valid_o     (src_valid[SrcHome]),
+    .pkt_o       (src_pkt[SrcHome])
+  );
+
+  bhr_ring_src_queue #(
+    .Depth(EvictEntries)
+  ) u_evict_queue (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .rsv_valid_i (evq_rsv_valid_i),
+    .rsv_allow_i (enable),
+    .rsv_ready_o (evq_rsv_ready_o),
+    .cancel_i    (evq_cancel_i),
+    .push_valid_i(evq_push_valid_i),
+    .push_i      (evq_push_i),
+    .pop_i       (src_pop[SrcEvict]),
+    .valid_o     (src_valid[SrcEvict]),
+    .pkt_o       (src_pkt[SrcEvict])
+  );
+
+  // Sort head packets by path
+  logic [Sources-1:0] src_cw;
+  logic [Sources-1:0] src_ccw;
+  logic [Sources-1:0] src_local[2];
+  logic [Sources-1:0] cw_take;
+  logic [Sources-1:0] ccw_take;
+  logic [Sources-1:0] cw_pop;
+  logic [Sources-1:0] ccw_pop;
+
+  always_comb begin
+    for (int unsigned src = 0; src < Sources; src++) begin
+      logic ready;
+      slice_id_t dest;
+      dest = src_pkt[src].hdr.dest;
+      ready = src_valid[src] && enable && ((src != SrcEvict) || evict_credit_ok);
+      src_cw[src] = ready && cw_route[dest];
+      src_ccw[src] = ready && (dest != slice_id_i) && !cw_route[dest];
+      src_local[AGENT_CACHE][src] = ready && (dest == slice_id_i)
+                                    && (src_pkt[src].hdr.agent == AGENT_CACHE);
+      src_local[AGENT_HOME][src] = ready && (dest == slice_id_i)
+                                   && (src_pkt[src].hdr.agent == AGENT_HOME);
+    end
+  end
+
+  // Response lanes
+  logic rsp_cw_eject;
+  logic rsp_ccw_eject;
+
+  bhr_ring_rsp_lane #(
+    .Sources  (Sources),
+    .WaitBound(WaitBound)
+  ) u_rsp_cw (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .slice_id_i (slice_id_i),
+    .enable_i   (enable),
+    .slot_i     (ring_cw_rsp_i),
+    .slot_o     (ring_cw_rsp_o),
+    .eject_o    (rsp_cw_eject),
+    .src_valid_i(src_cw),
+    .src_pkt_i  (src_pkt),
+    .src_take_o (cw_take),
+    .src_pop_o  (cw_pop)
+  );
+
+  bhr_ring_rsp_lane #(
+    .Sources  (Sources),
+    .WaitBound(WaitBound)
+  ) u_rsp_ccw (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .slice_id_i (slice_id_i),
+    .enable_i   (enable),
+    .slot_i     (ring_ccw_rsp_i),
+    .slot_o     (ring_ccw_rsp_o),
+    .eject_o    (rsp_ccw_eject),
+    .src_valid_i(src_ccw),
+    .src_pkt_i  (src_pkt),
+    .src_take_o (ccw_take),
+    .src_pop_o  (ccw_pop)
+  );
+
+  // Local path, one whole packet per agent per cycle
+  logic     [Sources-1:0] local_grant[2];
+  logic     [        1:0] local_move;
+  rsp_pkt_t               local_pkt  [2];
+
+  for (genvar agent = 0; agent < 2; agent++) begin : g_local
+    logic [$clog2(Sources)-1:0] index;
+
+    bhr_ring_arb #(
+      .Width(Sources)
+    ) u_arb (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .req_i   (src_local[agent]),
+      .update_i(local_move[agent]),
+      .grant_o (local_grant[agent]),
+      .index_o (index),
+      .valid_o (local_move[agent])
+    );
+
+    // Clear the data of a dataless packet, as the ring does
+    always_comb begin
+      local_pkt[agent] = src_pkt[index];
+      if (!src_pkt[index].hdr.has_data) begin
+        local_pkt[agent].data = '0;
+      end
+    end
+  end
+
+  assign src_pop = cw_pop | ccw_pop | local_grant[AGENT_CACHE] | local_grant[AGENT_HOME];
+  assign evict_take = cw_take[SrcEvict] || ccw_take[SrcEvict] || local_grant[AGENT_HOME][SrcEvict];
+
+  // Ejection toward the cache and the home agent
+  bhr_ring_eject #(
+    .Agent     (AGENT_CACHE),
+    .CwDepth   (CwEjectEntries),
+    .CcwDepth  (CcwEjectEntries),
+    .LocalDepth(LocalEjectEntries)
+  ) u_eject_cache (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cw_valid_i   (rsp_cw_eject),
+    .cw_flit_i    (ring_cw_rsp_i),
+    .ccw_valid_i  (rsp_ccw_eject),
+    .ccw_flit_i   (ring_ccw_rsp_i),
+    .local_valid_i(local_move[AGENT_CACHE]),
+    .local_pkt_i  (local_pkt[AGENT_CACHE]),
+    .valid_o      (crsp_valid_o),
+    .ready_i      (crsp_ready_i),
+    .pkt_o        (crsp_o)
+  );
+
+  bhr_ring_eject #(
+    .Agent     (AGENT_HOME),
+    .CwDepth   (CwEjectEntries),
+    .CcwDepth  (CcwEjectEntries),
+    .LocalDepth(LocalEjectEntries)
+  ) u_eject_home (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .cw_valid_i   (rsp_cw_eject),
+    .cw_flit_i    (ring_cw_rsp_i),
+    .ccw_valid_i  (rsp_ccw_eject),
+    .ccw_flit_i   (ring_ccw_rsp_i),
+    .local_valid_i(local_move[AGENT_HOME]),
+    .local_pkt_i  (local_pkt[AGENT_HOME]),
+    .valid_o      (hrsp_valid_o),
+    .ready_i      (hrsp_ready_i),
+    .pkt_o        (hrsp_o)
+  );
+
+  // Credits: taken by reservations and evictions, returned when an agent pops
+  logic      [1:0] popped;
+  slice_id_t       popped_src[2];
+
+  assign popped[AGENT_CACHE] = crsp_valid_o && crsp_ready_i;
+  assign popped[AGENT_HOME] = hrsp_valid_o && hrsp_ready_i;
+  assign popped_src[AGENT_CACHE] = crsp_o.hdr.src;
+  assign popped_src[AGENT_HOME] = hrsp_o.hdr.src;
+
+  bhr_ring_credits #(
+    .WaitBound(WaitBound)
+  ) u_credits (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .slice_id_i          (slice_id_i),
+    .enable_i            (enable),
+    .ring_cw_crd_i       (ring_cw_crd_i),
+    .ring_cw_crd_o       (ring_cw_crd_o),
+    .ring_ccw_crd_i      (ring_ccw_crd_i),
+    .ring_ccw_crd_o      (ring_ccw_crd_o),
+    .reply_dest_i        (crsv_dest_i),
+    .reply_agent_i       (crsv_agent_i),
+    .reply_ok_o          (reply_credit_ok),
+    .reply_take_i        (crsv_valid_i && crsv_ready_o),
+    .reply_cancel_i      (crsv_cancel_i),
+    .reply_cancel_dest_i (crsv_cancel_dest_i),
+    .reply_cancel_agent_i(crsv_cancel_agent_i),
+    .home_dest_i         (hrsv_dest_i),
+    .home_ok_o           (home_credit_ok),
+    .home_take_i         (hrsv_valid_i && hrsv_ready_o),
+    .home_cancel_i       (hrsv_cancel_i),
+    .home_cancel_dest_i  (hrsv_cancel_dest_i),
+    .evict_dest_i        (src_pkt[SrcEvict].hdr.dest),
+    .evict_ok_o          (evict_credit_ok),
+    .evict_take_i        (evict_take),
+    .popped_i            (popped),
+    .popped_src_i        (popped_src)
+  );
+
+  // Checks
+  `BHR_ASSERT(
+      stop_local_quiet,
+      enable || !(treq_ready_o || preq_ready_o || crsv_ready_o || hrsv_ready_o || evq_rsv_ready_o),
+      clk_i, rst_ni)
+  `BHR_ASSERT(stop_snoop_accepted, !snp_valid_o || snp_ready_i, clk_i, rst_ni)
+  `BHR_ASSERT(stop_home_accepted, !hreq_valid_o || hreq_ready_i, clk_i, rst_ni)
+  `BHR_ASSERT(stop_home_reply_to_cache,
+              !src_valid[SrcHome] || (src_pkt[SrcHome].hdr.agent == AGENT_CACHE), clk_i, rst_ni)
+  `BHR_ASSERT(stop_evict_to_home,
+              !src_valid[SrcEvict] || (src_pkt[SrcEvict].hdr.agent == AGENT_HOME), clk_i, rst_ni)
+
+  for (genvar src = 0; src < Sources; src++) begin : g_src_check
+    `BHR_ASSERT_ONEHOT0(
+        stop_one_path_per_source, {
+        cw_take[src], ccw_take[src], local_grant[AGENT_CACHE][src], local_grant[AGENT_HOME][src]},
+        clk_i, rst_ni)
+  end
 
 endmodule

@@ -1,0 +1,173 @@
+// Response ejection for one agent
+
+`include "bhr_assert.svh"
+
+module bhr_ring_eject
+  import bhr_pkg::*;
+#(
+  parameter agent_e Agent = AGENT_CACHE,
+  parameter int unsigned CwDepth = 8,
+  parameter int unsigned CcwDepth = 6,
+  parameter int unsigned LocalDepth = 2
+) (
+  input  logic      clk_i,
+  input  logic      rst_ni,
+  // Flits ejected from each ring
+  input  logic      cw_valid_i,
+  input  ring_rsp_t cw_flit_i,
+  input  logic      ccw_valid_i,
+  input  ring_rsp_t ccw_flit_i,
+  // Whole packets from the local path
+  input  logic      local_valid_i,
+  input  rsp_pkt_t  local_pkt_i,
+  // Toward the agent
+  output logic      valid_o,
+  input  logic      ready_i,
+  output rsp_pkt_t  pkt_o
+);
+
+  localparam int unsigned Paths = 3;
+  localparam int unsigned PathW = $clog2(Paths);
+
+  logic      [Paths-1:0] queue_valid;
+  rsp_pkt_t              queue_pkt   [Paths];
+  logic      [Paths-1:0] queue_pop;
+  logic      [      1:0] ring_valid;
+  ring_rsp_t             ring_flit   [    2];
+
+  assign ring_valid[0] = cw_valid_i && (cw_flit_i.hdr.agent == Agent);
+  assign ring_valid[1] = ccw_valid_i && (ccw_flit_i.hdr.agent == Agent);
+  assign ring_flit[0]  = cw_flit_i;
+  assign ring_flit[1]  = ccw_flit_i;
+
+  // Ring queues: the head carries the first sector's half, the tail the other
+  for (genvar path = 0; path < 2; path++) begin : g_ring
+    localparam int unsigned Depth = (path == 0) ? CwDepth : CcwDepth;
+    logic         [                1:0] half_we;
+    sector_data_t                       half_data[2];
+    logic         [$clog2(Depth+1)-1:0] count;
+
+    assign half_we[1] = ring_valid[path] && (ring_flit[path].hdr.first_sector
+                                             ^ ring_flit[path].last);
+    assign half_we[0] = ring_valid[path] && !half_we[1];
+    assign half_data[0] = ring_flit[path].data;
+    assign half_data[1] = ring_flit[path].data;
+
+    bhr_ring_pkt_fifo #(
+      .Depth(Depth)
+    ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .hdr_we_i   (ring_valid[path] && !ring_flit[path].last),
+      .hdr_i      (ring_flit[path].hdr),
+      .half_we_i  (half_we),
+      .half_data_i(half_data),
+      .commit_i   (ring_valid[path] && ring_flit[path].last),
+      .pop_i      (queue_pop[path]),
+      .valid_o    (queue_valid[path]),
+      .pkt_o      (queue_pkt[path]),
+      .count_o    (count)
+    );
+
+    // Check that each tail follows its own head
+    logic     head_q;
+    rsp_hdr_t head_hdr_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q <= 1'b0;
+        head_hdr_q <= '0;
+      end else begin
+        head_q <= ring_valid[path] && !ring_flit[path].last;
+        head_hdr_q <= ring_flit[path].hdr;
+      end
+    end
+
+    `BHR_ASSERT(eject_tail_matches_head, (ring_valid[path] && ring_flit[path].last) == head_q,
+                clk_i, rst_ni)
+    `BHR_ASSERT(eject_tail_header,
+                !(ring_valid[path] && ring_flit[path].last) || (ring_flit[path].hdr == head_hdr_q),
+                clk_i, rst_ni)
+
+    // The count is only watched by the queue's own checks
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_count;
+    assign unused_count = ^count;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
+  // Local queue takes whole packets
+  sector_data_t                            local_half         [2];
+  logic         [$clog2(LocalDepth+1)-1:0] local_count;
+
+  // The count is only watched by the queue's own checks
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                    unused_local_count;
+  assign unused_local_count = ^local_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign local_half[0] = local_pkt_i.data[SectorBits-1:0];
+  assign local_half[1] = local_pkt_i.data[LineBits-1:SectorBits];
+
+  bhr_ring_pkt_fifo #(
+    .Depth(LocalDepth)
+  ) u_local_queue (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .hdr_we_i   (local_valid_i),
+    .hdr_i      (local_pkt_i.hdr),
+    .half_we_i  ({2{local_valid_i}}),
+    .half_data_i(local_half),
+    .commit_i   (local_valid_i),
+    .pop_i      (queue_pop[2]),
+    .valid_o    (queue_valid[2]),
+    .pkt_o      (queue_pkt[2]),
+    .count_o    (local_count)
+  );
+
+  // Offer one queue and hold it until its packet is taken
+  logic [PathW-1:0] index;
+  logic             pick;
+  // The index alone selects the queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [Paths-1:0] grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic             lock_q;
+  logic [PathW-1:0] lock_index_q;
+  logic [PathW-1:0] select;
+
+  bhr_ring_arb #(
+    .Width(Paths)
+  ) u_arb (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .req_i   (lock_q ? '0 : queue_valid),
+    .update_i(1'b1),
+    .grant_o (grant),
+    .index_o (index),
+    .valid_o (pick)
+  );
+
+  assign select  = lock_q ? lock_index_q : index;
+  assign valid_o = lock_q || pick;
+  assign pkt_o   = queue_pkt[select];
+
+  always_comb begin
+    queue_pop = '0;
+    queue_pop[select] = valid_o && ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+      lock_index_q <= '0;
+    end else begin
+      lock_q <= valid_o && !ready_i;
+      lock_index_q <= select;
+    end
+  end
+
+  `BHR_ASSERT(eject_lock_valid, !lock_q || queue_valid[lock_index_q], clk_i, rst_ni)
+  `BHR_ASSERT_HANDSHAKE(eject_handshake, valid_o, ready_i, pkt_o, clk_i, rst_ni)
+
+endmodule

@@ -332,7 +332,10 @@ module bhr_home_agent
 
   assign ra_winner = lowest_slice(ra_winners);
   assign ra_has_winner = (ra_winners != '0);
-  assign ra_forward = ra_has_winner && ph_credit_q[ra_winner];
+  // A clean owner token returned without data must pick up memory's data, so it goes
+  // through memory and is taken back for the winner
+  assign ra_forward = ra_has_winner && ph_credit_q[ra_winner]
+      && !(ra_q.hdr.owner && !ra_q.hdr.has_data);
   // A forward always wins the push port
   assign ra_advance = ra_valid_q && (ra_forward || wr_alloc_ready);
   assign rsp_ready_o = mem_ready_i && (!ra_valid_q || ra_advance);

@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/bhr_pkg.sv
+rtl/bhr_amo_alu.sv
+dv/home/bhr_amo_alu_tb.sv

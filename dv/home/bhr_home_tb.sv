@@ -1,0 +1,1137 @@
+// Home agent testbench
+
+module bhr_home_tb;
+  import bhr_pkg::*;
+  import bhr_home_tb_pkg::*;
+
+  localparam slice_id_t HomeSlice = slice_id_t'(2 % NumSlices);
+  localparam int unsigned WatchdogCycles = 300000;
+  localparam int unsigned PoolLines = 12;
+  localparam int unsigned PushTimeout = 3000;
+
+  typedef struct {
+    int unsigned count;
+    bit          owner;
+    bit          dirty;
+  } hold_t;
+
+  logic clk;
+  logic rst_ni;
+  logic mem_ready;
+  longint unsigned cycle;
+
+  // Unit ports
+  logic          req_valid;
+  logic          req_ready;
+  ring_req_msg_t req;
+  logic          rsp_valid;
+  logic          rsp_ready;
+  rsp_pkt_t      rsp;
+  logic          rsv_valid;
+  slice_id_t     rsv_dest;
+  logic          rsv_ready;
+  logic          rsv_cancel;
+  slice_id_t     rsv_cancel_dest;
+  logic          push_valid;
+  rsp_pkt_t      push;
+  ptable_entry_t [NumSlices-1:0] pt_entries;
+  logic          pt_act_valid;
+  slice_id_t     pt_act_slice;
+  logic          pt_deact_valid;
+  slice_id_t     pt_deact_slice;
+  err_event_t    rd_err;
+  err_event_t    wr_err;
+
+  logic                axi_awvalid;
+  logic                axi_awready;
+  logic [AxiIdW-1:0]   axi_awid;
+  addr_t               axi_awaddr;
+  logic [7:0]          axi_awlen;
+  logic [2:0]          axi_awsize;
+  logic [1:0]          axi_awburst;
+  axi_user_t           axi_awuser;
+  logic                axi_wvalid;
+  logic                axi_wready;
+  logic [AxiDataW-1:0] axi_wdata;
+  logic [AxiStrbW-1:0] axi_wstrb;
+  logic                axi_wlast;
+  logic                axi_bvalid;
+  logic                axi_bready;
+  logic [AxiIdW-1:0]   axi_bid;
+  axi_resp_e           axi_bresp;
+  logic                axi_arvalid;
+  logic                axi_arready;
+  logic [AxiIdW-1:0]   axi_arid;
+  addr_t               axi_araddr;
+  logic [7:0]          axi_arlen;
+  logic [2:0]          axi_arsize;
+  logic [1:0]          axi_arburst;
+  logic                axi_rvalid;
+  logic                axi_rready;
+  logic [AxiIdW-1:0]   axi_rid;
+  logic [AxiDataW-1:0] axi_rdata;
+  axi_resp_e           axi_rresp;
+  logic                axi_rlast;
+  axi_user_t           axi_ruser;
+
+  bhr_home_agent u_dut (
+    .clk_i            (clk),
+    .rst_ni           (rst_ni),
+    .slice_id_i       (HomeSlice),
+    .mem_ready_i      (mem_ready),
+    .req_valid_i      (req_valid),
+    .req_ready_o      (req_ready),
+    .req_i            (req),
+    .rsp_valid_i      (rsp_valid),
+    .rsp_ready_o      (rsp_ready),
+    .rsp_i            (rsp),
+    .rsv_valid_o      (rsv_valid),
+    .rsv_dest_o       (rsv_dest),
+    .rsv_ready_i      (rsv_ready),
+    .rsv_cancel_o     (rsv_cancel),
+    .rsv_cancel_dest_o(rsv_cancel_dest),
+    .push_valid_o     (push_valid),
+    .push_o           (push),
+    .pt_entries_i     (pt_entries),
+    .pt_act_valid_i   (pt_act_valid),
+    .pt_act_slice_i   (pt_act_slice),
+    .pt_deact_valid_i (pt_deact_valid),
+    .pt_deact_slice_i (pt_deact_slice),
+    .axi_awvalid_o    (axi_awvalid),
+    .axi_awready_i    (axi_awready),
+    .axi_awid_o       (axi_awid),
+    .axi_awaddr_o     (axi_awaddr),
+    .axi_awlen_o      (axi_awlen),
+    .axi_awsize_o     (axi_awsize),
+    .axi_awburst_o    (axi_awburst),
+    .axi_awuser_o     (axi_awuser),
+    .axi_wvalid_o     (axi_wvalid),
+    .axi_wready_i     (axi_wready),
+    .axi_wdata_o      (axi_wdata),
+    .axi_wstrb_o      (axi_wstrb),
+    .axi_wlast_o      (axi_wlast),
+    .axi_bvalid_i     (axi_bvalid),
+    .axi_bready_o     (axi_bready),
+    .axi_bid_i        (axi_bid),
+    .axi_bresp_i      (axi_bresp),
+    .axi_arvalid_o    (axi_arvalid),
+    .axi_arready_i    (axi_arready),
+    .axi_arid_o       (axi_arid),
+    .axi_araddr_o     (axi_araddr),
+    .axi_arlen_o      (axi_arlen),
+    .axi_arsize_o     (axi_arsize),
+    .axi_arburst_o    (axi_arburst),
+    .axi_rvalid_i     (axi_rvalid),
+    .axi_rready_o     (axi_rready),
+    .axi_rid_i        (axi_rid),
+    .axi_rdata_i      (axi_rdata),
+    .axi_rresp_i      (axi_rresp),
+    .axi_rlast_i      (axi_rlast),
+    .axi_ruser_i      (axi_ruser),
+    .rd_err_o         (rd_err),
+    .wr_err_o         (wr_err)
+  );
+
+  bhr_home_tb_mem u_mem (
+    .clk_i    (clk),
+    .rst_ni   (rst_ni),
+    .awvalid_i(axi_awvalid),
+    .awready_o(axi_awready),
+    .awid_i   (axi_awid),
+    .awaddr_i (axi_awaddr),
+    .awlen_i  (axi_awlen),
+    .awsize_i (axi_awsize),
+    .awburst_i(axi_awburst),
+    .awuser_i (axi_awuser),
+    .wvalid_i (axi_wvalid),
+    .wready_o (axi_wready),
+    .wdata_i  (axi_wdata),
+    .wstrb_i  (axi_wstrb),
+    .wlast_i  (axi_wlast),
+    .bvalid_o (axi_bvalid),
+    .bready_i (axi_bready),
+    .bid_o    (axi_bid),
+    .bresp_o  (axi_bresp),
+    .arvalid_i(axi_arvalid),
+    .arready_o(axi_arready),
+    .arid_i   (axi_arid),
+    .araddr_i (axi_araddr),
+    .arlen_i  (axi_arlen),
+    .arsize_i (axi_arsize),
+    .arburst_i(axi_arburst),
+    .rvalid_o (axi_rvalid),
+    .rready_i (axi_rready),
+    .rid_o    (axi_rid),
+    .rdata_o  (axi_rdata),
+    .rresp_o  (axi_rresp),
+    .rlast_o  (axi_rlast),
+    .ruser_o  (axi_ruser)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  //----------------------------------------------------------------------------------------------
+  // Scoreboard state
+
+  int unsigned errors = 0;
+  string test_name;
+  line_t lines[$];
+
+  hold_t held[longint unsigned];
+  line_data_t golden[line_t];
+  int unsigned memwaits[longint unsigned];
+  bit persistent_dest[longint unsigned];
+  rsp_pkt_t push_log[$];
+  err_event_t rd_err_log[$];
+  err_event_t wr_err_log[$];
+  int unsigned error_toks = 0;
+  int unsigned forwards = 0;
+  int unsigned memory_toks = 0;
+  int unsigned memdones = 0;
+  int unsigned max_reads_open = 0;
+  int unsigned max_writes_open = 0;
+
+  // Response credits toward each cache
+  int credits_free_q[NumSlices];
+  int reserved[NumSlices];
+  bit rsv_blocked_q[NumSlices];
+  int unsigned rsv_open_percent = 100;
+  logic rsv_open_q;
+  longint unsigned credit_due[$];
+  slice_id_t credit_dest[$];
+
+  assign rsv_ready = rsv_open_q && (credits_free_q[rsv_dest] > 0) && !rsv_blocked_q[rsv_dest];
+
+  // Driver queues
+  ring_req_msg_t req_queue[$];
+  rsp_pkt_t rsp_queue[$];
+  int unsigned reqs_accepted = 0;
+  int unsigned rsps_accepted = 0;
+
+  function automatic longint unsigned key(slice_id_t slice, line_t line);
+    return {slice, line};
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+  endfunction
+
+  function automatic hold_t get_held(slice_id_t slice, line_t line);
+    hold_t none;
+    none = '{count: 0, owner: 1'b0, dirty: 1'b0};
+    if (held.exists(key(slice, line))) begin
+      return held[key(slice, line)];
+    end
+    return none;
+  endfunction
+
+  function automatic line_data_t get_golden(line_t line);
+    if (golden.exists(line)) begin
+      return golden[line];
+    end
+    return initial_data(line);
+  endfunction
+
+  function automatic int unsigned memory_count(line_t line);
+    axi_user_t meta;
+    meta = u_mem.get_meta(line);
+    return int'(meta.count);
+  endfunction
+
+  //----------------------------------------------------------------------------------------------
+  // Drivers: every input of the unit changes just after a clock edge
+
+  always @(posedge clk or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid  <= 1'b0;
+      req        <= '0;
+      rsp_valid  <= 1'b0;
+      rsp        <= '0;
+      rsv_open_q <= 1'b1;
+    end else begin
+      if (req_valid && req_ready) begin
+        void'(req_queue.pop_front());
+        reqs_accepted++;
+      end
+      if (rsp_valid && rsp_ready) begin
+        void'(rsp_queue.pop_front());
+        rsps_accepted++;
+      end
+      req_valid  <= (req_queue.size() > 0);
+      req        <= (req_queue.size() > 0) ? req_queue[0] : '0;
+      rsp_valid  <= (rsp_queue.size() > 0);
+      rsp        <= (rsp_queue.size() > 0) ? rsp_queue[0] : '0;
+      rsv_open_q <= ($urandom_range(99) < rsv_open_percent);
+    end
+  end
+
+  //----------------------------------------------------------------------------------------------
+  // Monitor: credits, pushes, errors and token conservation
+
+  always @(posedge clk) begin
+    int credits_next[NumSlices];
+    cycle++;
+    credits_next = credits_free_q;
+    if (rst_ni) begin
+      // Nothing moves before memory is ready
+      if (!mem_ready && (req_ready || rsp_ready || rsv_valid || push_valid || axi_arvalid
+                         || axi_awvalid || axi_wvalid || axi_rready || axi_bready)) begin
+        fail("unit active before memory ready");
+      end
+
+      // Reservations, pushes and cancels
+      if (rsv_valid && rsv_ready) begin
+        credits_next[rsv_dest]--;
+        reserved[rsv_dest]++;
+      end
+      if (rsv_cancel) begin
+        if (reserved[rsv_cancel_dest] == 0) begin
+          fail($sformatf("cancel toward %0d without a reservation", rsv_cancel_dest));
+        end else begin
+          reserved[rsv_cancel_dest]--;
+          credits_next[rsv_cancel_dest]++;
+        end
+      end
+      if (push_valid) begin
+        observe_push(push);
+      end
+      while ((credit_due.size() > 0) && (credit_due[0] <= cycle)) begin
+        credits_next[credit_dest[0]]++;
+        void'(credit_due.pop_front());
+        void'(credit_dest.pop_front());
+      end
+
+      // Error log
+      if (rd_err.valid) begin
+        if (rd_err.kind != ERR_AXI_READ) begin
+          fail($sformatf("read error logged with kind %0d", rd_err.kind));
+        end
+        rd_err_log.push_back(rd_err);
+      end
+      if (wr_err.valid) begin
+        if (wr_err.kind != ERR_AXI_WRITE) begin
+          fail($sformatf("write error logged with kind %0d", wr_err.kind));
+        end
+        wr_err_log.push_back(wr_err);
+      end
+
+      // Tokens are never created: caches plus memory hold at most T, with one owner
+      foreach (lines[i]) begin
+        int unsigned total;
+        int unsigned owners;
+        axi_user_t meta;
+        meta = u_mem.get_meta(lines[i]);
+        total = int'(meta.count);
+        owners = int'(meta.owner);
+        for (int s = 0; s < NumSlices; s++) begin
+          hold_t hold;
+          hold = get_held(slice_id_t'(s), lines[i]);
+          total += hold.count;
+          owners += int'(hold.owner);
+        end
+        if ((total > Tokens) || (owners > 1)) begin
+          fail($sformatf("line %h has %0d tokens and %0d owners", lines[i], total, owners));
+        end
+      end
+
+      if (u_mem.reads.size() > max_reads_open) begin
+        max_reads_open = u_mem.reads.size();
+      end
+      if (u_mem.writes.size() + u_mem.responses.size() > max_writes_open) begin
+        max_writes_open = u_mem.writes.size() + u_mem.responses.size();
+      end
+    end
+    credits_free_q <= credits_next;
+  end
+
+  // Check one pushed packet and hand its tokens to the cache model
+  function automatic void observe_push(rsp_pkt_t packet);
+    rsp_hdr_t header;
+    longint unsigned dest_key;
+    header = packet.hdr;
+    dest_key = key(header.dest, header.line);
+    push_log.push_back(packet);
+
+    if (reserved[header.dest] == 0) begin
+      fail($sformatf("push toward %0d without a reservation", header.dest));
+    end else begin
+      reserved[header.dest]--;
+      credit_due.push_back(cycle + longint'($urandom_range(20, 1)));
+      credit_dest.push_back(header.dest);
+    end
+    if ((header.agent != AGENT_CACHE) || (header.src != HomeSlice)) begin
+      fail($sformatf("push to agent %0d from %0d", header.agent, header.src));
+    end
+    if (header.count > token_cnt_t'(Tokens)) begin
+      fail($sformatf("push carries %0d tokens", header.count));
+    end
+    if (home_slice(header.line) != HomeSlice) begin
+      fail($sformatf("push for line %h homed elsewhere", header.line));
+    end
+
+    // Memory replies follow a MEMWAIT, unless they serve a persistent request
+    if ((header.kind == RSP_MEMWAIT) && !header.memory) begin
+      fail("MEMWAIT not marked as memory's");
+    end
+    if (header.kind == RSP_MEMWAIT) begin
+      memwaits[dest_key] = memwaits.exists(dest_key) ? memwaits[dest_key] + 1 : 1;
+      return;
+    end
+    if (header.memory) begin
+      if (memwaits.exists(dest_key) && (memwaits[dest_key] > 0)) begin
+        memwaits[dest_key]--;
+      end else if (!persistent_dest.exists(dest_key)) begin
+        fail($sformatf("memory reply to %0d for line %h without MEMWAIT", header.dest,
+                       header.line));
+      end
+    end else if (header.kind != RSP_TOK) begin
+      fail("MEMDONE not marked as memory's");
+    end
+
+    if (header.kind == RSP_MEMDONE) begin
+      memdones++;
+      if ((header.count != 0) || header.owner || header.has_data) begin
+        fail("MEMDONE carries tokens");
+      end
+      return;
+    end
+
+    // Token messages
+    if (header.error) begin
+      error_toks++;
+      if (!header.memory || (header.count != 0) || header.owner || header.has_data) begin
+        fail("error TOK not memory's or not empty");
+      end
+      return;
+    end
+    if (header.memory) begin
+      memory_toks++;
+      if (header.count == 0) begin
+        fail("memory TOK with no tokens");
+      end
+      if (header.dirty || (header.has_data != header.owner)) begin
+        fail($sformatf("memory TOK dirty %0d data %0d owner %0d", header.dirty,
+                       header.has_data, header.owner));
+      end
+    end else begin
+      forwards++;
+      if (!persistent_dest.exists(dest_key)) begin
+        fail($sformatf("forward to %0d for line %h, not a persistent requester", header.dest,
+                       header.line));
+      end
+    end
+    if (header.owner && !header.has_data) begin
+      fail("owner token without data");
+    end
+    if (header.owner && (packet.data != get_golden(header.line))) begin
+      fail($sformatf("stale data for line %h to %0d", header.line, header.dest));
+    end
+    begin
+      hold_t hold;
+      hold = get_held(header.dest, header.line);
+      if (header.owner && hold.owner) begin
+        fail("second owner token delivered");
+      end
+      hold.count += int'(header.count);
+      hold.owner |= header.owner;
+      hold.dirty |= header.owner && header.dirty;
+      held[dest_key] = hold;
+    end
+  endfunction
+
+  //----------------------------------------------------------------------------------------------
+  // Stimulus helpers
+
+  task automatic tick(int unsigned count = 1);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic send_req(ring_req_kind_e kind, line_t line, slice_id_t requester,
+                          logic sector = 1'b0);
+    ring_req_msg_t message;
+    message = '0;
+    message.kind = kind;
+    message.dest = slice_mask_t'(1) << HomeSlice;
+    message.line = line;
+    message.requester = requester;
+    message.sector = sector;
+    req_queue.push_back(message);
+  endtask
+
+  // Return tokens from a cache; the owner brings data when dirty or when asked
+  task automatic return_tokens(slice_id_t slice, line_t line, int unsigned count, bit owner,
+                               bit with_data = 1'b0);
+    hold_t hold;
+    rsp_pkt_t packet;
+    hold = get_held(slice, line);
+    if ((count > hold.count) || (owner && !hold.owner) || (owner && (count == 0))) begin
+      fail($sformatf("test returns %0d tokens of %0d at slice %0d", count, hold.count, slice));
+      return;
+    end
+    packet = '0;
+    packet.hdr.kind = RSP_TOK;
+    packet.hdr.dest = HomeSlice;
+    packet.hdr.agent = AGENT_HOME;
+    packet.hdr.src = slice;
+    packet.hdr.line = line;
+    packet.hdr.count = token_cnt_t'(count);
+    packet.hdr.owner = owner;
+    packet.hdr.dirty = owner && hold.dirty;
+    packet.hdr.has_data = owner && (hold.dirty || with_data);
+    if (packet.hdr.has_data) begin
+      packet.data = get_golden(line);
+    end
+    hold.count -= count;
+    if (owner) begin
+      hold.owner = 1'b0;
+      hold.dirty = 1'b0;
+    end
+    held[key(slice, line)] = hold;
+    rsp_queue.push_back(packet);
+  endtask
+
+  task automatic return_all(slice_id_t slice, line_t line, bit with_data = 1'b0);
+    hold_t hold;
+    hold = get_held(slice, line);
+    if (hold.count > 0) begin
+      return_tokens(slice, line, hold.count, hold.owner, with_data);
+    end
+  endtask
+
+  // A cache holding every token writes the line
+  task automatic write_line(slice_id_t slice, line_t line);
+    hold_t hold;
+    hold = get_held(slice, line);
+    if ((hold.count != Tokens) || !hold.owner) begin
+      fail($sformatf("test writes line %h at slice %0d without every token", line, slice));
+      return;
+    end
+    golden[line] = random_data();
+    hold.dirty = 1'b1;
+    held[key(slice, line)] = hold;
+  endtask
+
+  task automatic pact(slice_id_t slice, line_t line);
+    pt_entries[slice] <= '{valid: 1'b1, line: line, marked: 1'b0};
+    pt_act_valid <= 1'b1;
+    pt_act_slice <= slice;
+    for (int s = 0; s < NumSlices; s++) begin
+      persistent_dest[key(slice_id_t'(s), line)] = 1'b1;
+    end
+    tick();
+    pt_act_valid <= 1'b0;
+  endtask
+
+  task automatic pdeact(slice_id_t slice);
+    pt_entries[slice] <= '0;
+    pt_deact_valid <= 1'b1;
+    pt_deact_slice <= slice;
+    tick();
+    pt_deact_valid <= 1'b0;
+  endtask
+
+  // Wait for a push matching dest, line and kind, seen after log position start
+  task automatic wait_push(slice_id_t dest, line_t line, ring_rsp_kind_e kind, output rsp_pkt_t packet,
+                           input int unsigned start = 0);
+    int unsigned waited;
+    waited = 0;
+    forever begin
+      for (int i = int'(start); i < push_log.size(); i++) begin
+        if ((push_log[i].hdr.dest == dest) && (push_log[i].hdr.line == line)
+            && (push_log[i].hdr.kind == kind)) begin
+          packet = push_log[i];
+          return;
+        end
+      end
+      if (waited == PushTimeout) begin
+        fail($sformatf("no %s to %0d for line %h", kind.name(), dest, line));
+        packet = '0;
+        return;
+      end
+      tick();
+      waited++;
+    end
+  endtask
+
+  function automatic int unsigned count_pushes(slice_id_t dest, line_t line, ring_rsp_kind_e kind,
+                                               int unsigned start = 0);
+    int unsigned found;
+    found = 0;
+    for (int i = int'(start); i < push_log.size(); i++) begin
+      if ((push_log[i].hdr.dest == dest) && (push_log[i].hdr.line == line)
+          && (push_log[i].hdr.kind == kind)) begin
+        found++;
+      end
+    end
+    return found;
+  endfunction
+
+  // Wait until a cache holds a count of tokens for the line
+  task automatic wait_held(slice_id_t slice, line_t line, int unsigned count);
+    int unsigned waited;
+    waited = 0;
+    while (get_held(slice, line).count != count) begin
+      if (waited == PushTimeout) begin
+        fail($sformatf("slice %0d holds %0d tokens of line %h, expected %0d", slice,
+                       get_held(slice, line).count, line, count));
+        return;
+      end
+      tick();
+      waited++;
+    end
+  endtask
+
+  // Wait until the memory model shows a count for the line
+  task automatic wait_memory(line_t line, int unsigned count);
+    int unsigned waited;
+    waited = 0;
+    while (memory_count(line) != count) begin
+      if (waited == PushTimeout) begin
+        fail($sformatf("memory holds %0d tokens of line %h, expected %0d", memory_count(line),
+                       line, count));
+        return;
+      end
+      tick();
+      waited++;
+    end
+  endtask
+
+  // Wait until queues, memory and unit have been quiet for a while
+  task automatic drain();
+    int unsigned quiet;
+    int unsigned waited;
+    quiet = 0;
+    waited = 0;
+    while (quiet < 400) begin
+      if ((req_queue.size() == 0) && (rsp_queue.size() == 0) && !req_valid && !rsp_valid
+          && u_mem.idle() && !push_valid && !axi_arvalid && !axi_awvalid) begin
+        quiet++;
+      end else begin
+        quiet = 0;
+      end
+      if (waited == 20 * PushTimeout) begin
+        fail("unit did not drain");
+        return;
+      end
+      tick();
+      waited++;
+    end
+  endtask
+
+  // Every cache hands its tokens back, then memory must hold all of them
+  task automatic return_everything();
+    drain();
+    foreach (held[k]) begin
+      if (held[k].count > 0) begin
+        return_all(slice_id_t'(k >> LineAddrW), line_t'(k), 1'b0);
+      end
+    end
+    drain();
+    foreach (lines[i]) begin
+      axi_user_t meta;
+      meta = u_mem.get_meta(lines[i]);
+      if ((meta.count != token_cnt_t'(Tokens)) || !meta.owner) begin
+        fail($sformatf("line %h ends with %0d tokens at memory, owner %0d", lines[i],
+                       meta.count, meta.owner));
+      end
+      if (u_mem.get_data(lines[i]) != get_golden(lines[i])) begin
+        fail($sformatf("line %h ends with stale data in memory", lines[i]));
+      end
+    end
+  endtask
+
+  //----------------------------------------------------------------------------------------------
+  // Line pool: lines homed here, plus two that share a filter entry
+
+  function automatic logic [$clog2(FilterEntries)-1:0] filter_slot(line_t line);
+    logic [$clog2(FilterEntries)-1:0] slot;
+    slot = line[$clog2(FilterEntries)-1:0];
+    for (int i = $clog2(FilterEntries); i < LineAddrW; i++) begin
+      slot[i%$clog2(FilterEntries)] ^= line[i];
+    end
+    return slot;
+  endfunction
+
+  line_t alias_first;
+  line_t alias_second;
+
+  function automatic void build_lines();
+    line_t candidate;
+    candidate = line_t'(41'h1_2345_6000);
+    while (lines.size() < PoolLines) begin
+      candidate = candidate + line_t'(37);
+      if (home_slice(candidate) == HomeSlice) begin
+        lines.push_back(candidate);
+      end
+    end
+    // Two more lines that map to one filter entry
+    alias_first = lines[PoolLines-1];
+    candidate = alias_first;
+    do begin
+      candidate = candidate + line_t'(FilterEntries);
+    end while ((home_slice(candidate) != HomeSlice)
+               || (filter_slot(candidate) != filter_slot(alias_first)));
+    alias_second = candidate;
+    lines.push_back(alias_second);
+  endfunction
+
+  //----------------------------------------------------------------------------------------------
+  // Tests
+
+  task automatic test_basic();
+    rsp_pkt_t packet;
+    int unsigned start;
+    int unsigned reads_before;
+    line_t line;
+    line = lines[0];
+
+    $display("basic: GETS takes every token from memory");
+    start = push_log.size();
+    send_req(REQ_GETS, line, 1, 1'b1);
+    wait_push(1, line, RSP_MEMWAIT, packet, start);
+    wait_push(1, line, RSP_TOK, packet, start);
+    if ((packet.hdr.count != token_cnt_t'(Tokens)) || !packet.hdr.owner || !packet.hdr.memory
+        || !packet.hdr.first_sector) begin
+      fail($sformatf("first take gave count %0d owner %0d memory %0d sector %0d",
+                     packet.hdr.count, packet.hdr.owner, packet.hdr.memory,
+                     packet.hdr.first_sector));
+    end
+
+    $display("basic: GETX for a line known empty at memory is dropped");
+    start = push_log.size();
+    reads_before = u_mem.reads_done;
+    send_req(REQ_GETX, line, 3);
+    tick(400);
+    if ((push_log.size() != start) || (u_mem.reads_done != reads_before)) begin
+      fail("request for a line with an empty memory count was not dropped");
+    end
+
+    $display("basic: token-only return, then a take of those tokens");
+    write_line(1, line);
+    return_tokens(1, line, 3, 1'b0);
+    wait_memory(line, 3);
+    start = push_log.size();
+    send_req(REQ_GETX, line, 3);
+    wait_push(3, line, RSP_MEMWAIT, packet, start);
+    wait_push(3, line, RSP_TOK, packet, start);
+    if ((packet.hdr.count != 3) || packet.hdr.owner || packet.hdr.has_data) begin
+      fail($sformatf("second take gave count %0d owner %0d", packet.hdr.count, packet.hdr.owner));
+    end
+
+    $display("basic: dirty write-back, then a GETS gets the written data");
+    return_all(1, line);
+    wait_memory(line, Tokens - 3);
+    start = push_log.size();
+    send_req(REQ_GETS, line, 5);
+    wait_push(5, line, RSP_TOK, packet, start);
+    if ((packet.hdr.count != token_cnt_t'(Tokens - 3)) || !packet.hdr.owner) begin
+      fail($sformatf("write-back take gave count %0d owner %0d", packet.hdr.count,
+                     packet.hdr.owner));
+    end
+
+    $display("basic: a second request while a take is outstanding is dropped");
+    start = push_log.size();
+    send_req(REQ_GETS, lines[1], 2);
+    send_req(REQ_GETX, lines[1], 4);
+    wait_push(2, lines[1], RSP_TOK, packet, start);
+    tick(300);
+    if (count_pushes(4, lines[1], RSP_MEMWAIT, start) != 0) begin
+      fail("second take issued for a line with a take outstanding");
+    end
+
+    $display("basic: a line whose filter entry was evicted gets MEMDONE");
+    start = push_log.size();
+    send_req(REQ_GETX, alias_first, 6);
+    wait_push(6, alias_first, RSP_TOK, packet, start);
+    send_req(REQ_GETX, alias_second, 6);
+    wait_push(6, alias_second, RSP_TOK, packet, start);
+    send_req(REQ_GETS, alias_first, 7);
+    wait_push(7, alias_first, RSP_MEMWAIT, packet, start);
+    wait_push(7, alias_first, RSP_MEMDONE, packet, start);
+
+    $display("basic: eight takes and eight writes outstanding at once");
+    max_reads_open = 0;
+    max_writes_open = 0;
+    for (int s = 0; s < 8; s++) begin
+      send_req(REQ_GETS, lines[2+s], slice_id_t'(s % NumSlices));
+    end
+    drain();
+    for (int s = 0; s < 8; s++) begin
+      return_all(slice_id_t'(s % NumSlices), lines[2+s], 1'b1);
+    end
+    drain();
+    $display("basic: at most %0d reads and %0d writes were open", max_reads_open,
+             max_writes_open);
+    if ((max_reads_open < 8) || (max_writes_open < 8)) begin
+      fail("fewer than eight reads or writes were outstanding");
+    end
+  endtask
+
+  task automatic test_filter_race();
+    rsp_pkt_t packet;
+    int unsigned start;
+    int unsigned reads_before;
+    line_t line;
+    line = lines[0];
+
+    $display("race: slice 6 takes the line, then returns two tokens");
+    start = push_log.size();
+    send_req(REQ_GETX, line, 6);
+    wait_push(6, line, RSP_TOK, packet, start);
+    return_tokens(6, line, 2, 1'b0);
+    wait_memory(line, 2);
+    drain();
+
+    $display("race: a take by slice 1, and three tokens returned while it is outstanding");
+    start = push_log.size();
+    reads_before = u_mem.reads.size() + u_mem.reads_done;
+    send_req(REQ_GETX, line, 1);
+    wait_push(1, line, RSP_MEMWAIT, packet, start);
+    while (u_mem.reads.size() + u_mem.reads_done == reads_before) begin
+      tick();
+    end
+    return_tokens(6, line, 3, 1'b0);
+    wait_push(1, line, RSP_TOK, packet, start);
+    if (packet.hdr.count != 2) begin
+      fail($sformatf("take raced by a return gave %0d tokens, expected 2", packet.hdr.count));
+    end
+    wait_memory(line, 3);
+    drain();
+
+    $display("race: a later GETX must still take the returned tokens");
+    start = push_log.size();
+    send_req(REQ_GETX, line, 4);
+    wait_push(4, line, RSP_MEMWAIT, packet, start);
+    wait_push(4, line, RSP_TOK, packet, start);
+    if (packet.hdr.count != 3) begin
+      fail($sformatf("take after the race gave %0d tokens, expected 3", packet.hdr.count));
+    end
+
+    $display("race: a return queued ahead of a take is collected by it");
+    return_tokens(4, line, 3, 1'b0);
+    send_req(REQ_GETX, line, 5);
+    start = push_log.size();
+    wait_push(5, line, RSP_TOK, packet, 0);
+    if (packet.hdr.count != 3) begin
+      fail($sformatf("take behind a return gave %0d tokens, expected 3", packet.hdr.count));
+    end
+  endtask
+
+  task automatic test_read_error();
+    rsp_pkt_t packet;
+    int unsigned start;
+    line_t line;
+    line = lines[0];
+
+    $display("read error: GETS gets an error TOK and memory keeps its tokens");
+    u_mem.forced_read_errors[line] = 1;
+    start = push_log.size();
+    send_req(REQ_GETS, line, 2);
+    wait_push(2, line, RSP_MEMWAIT, packet, start);
+    wait_push(2, line, RSP_TOK, packet, start);
+    if (!packet.hdr.error || !packet.hdr.memory || (packet.hdr.count != 0)) begin
+      fail("read error did not give an error TOK");
+    end
+    tick(4);
+    if ((rd_err_log.size() != 1) || (rd_err_log[0].line != line)) begin
+      fail("read error not logged with its line");
+    end
+    if (memory_count(line) != Tokens) begin
+      fail("read error changed memory's tokens");
+    end
+
+    $display("read error: the next GETS takes the tokens");
+    start = push_log.size();
+    send_req(REQ_GETS, line, 2);
+    wait_push(2, line, RSP_TOK, packet, start);
+    if ((packet.hdr.count != token_cnt_t'(Tokens)) || packet.hdr.error) begin
+      fail($sformatf("take after a read error gave %0d tokens", packet.hdr.count));
+    end
+
+    $display("read error: a persistent take gets an error TOK to the winner");
+    u_mem.forced_read_errors[lines[1]] = 1;
+    start = push_log.size();
+    pact(5, lines[1]);
+    wait_push(5, lines[1], RSP_TOK, packet, start);
+    if (!packet.hdr.error || !packet.hdr.memory) begin
+      fail("persistent take error did not give an error TOK");
+    end
+    tick(4);
+    if (rd_err_log.size() != 2) begin
+      fail("persistent read error not logged");
+    end
+    pdeact(5);
+    tick(20);
+    if (reserved[5] != 0) begin
+      fail("forward credit not cancelled after deactivation");
+    end
+  endtask
+
+  task automatic test_write_error();
+    rsp_pkt_t packet;
+    int unsigned start;
+    line_t line;
+    line = lines[0];
+
+    $display("write error: a failed write-back still counts its tokens");
+    start = push_log.size();
+    send_req(REQ_GETX, line, 3);
+    wait_push(3, line, RSP_TOK, packet, start);
+    write_line(3, line);
+    u_mem.forced_write_errors[line] = 1;
+    return_all(3, line);
+    wait_memory(line, Tokens);
+    drain();
+    if ((wr_err_log.size() != 1) || (wr_err_log[0].line != line)) begin
+      fail("write error not logged with its line");
+    end
+
+    $display("write error: the filter was cleared, so a GETS takes the tokens");
+    start = push_log.size();
+    send_req(REQ_GETS, line, 4);
+    wait_push(4, line, RSP_TOK, packet, start);
+    if (packet.hdr.count != token_cnt_t'(Tokens)) begin
+      fail($sformatf("take after a write error gave %0d tokens", packet.hdr.count));
+    end
+  endtask
+
+  task automatic test_persistent();
+    rsp_pkt_t packet;
+    int unsigned start;
+    int unsigned reads_before;
+    line_t line;
+    line = lines[0];
+
+    $display("persistent: slice 5 holds the line, slice 3 activates");
+    start = push_log.size();
+    send_req(REQ_GETX, line, 5);
+    wait_push(5, line, RSP_TOK, packet, start);
+    write_line(5, line);
+    drain();
+    reads_before = u_mem.reads_done;
+    pact(3, line);
+    tick(300);
+    if (u_mem.reads_done != reads_before) begin
+      fail("persistent take issued for a line known empty at memory");
+    end
+    if (reserved[3] != 1) begin
+      fail($sformatf("%0d credits reserved toward the winner, expected 1", reserved[3]));
+    end
+
+    $display("persistent: a write-back goes straight to the winner");
+    start = push_log.size();
+    return_all(5, line);
+    wait_held(3, line, Tokens);
+    if ((forwards == 0) || (count_pushes(3, line, RSP_TOK, start) != 1)) begin
+      fail("returned tokens were not forwarded to the winner");
+    end
+
+    $display("persistent: a lower slice wins, tokens follow it");
+    pact(1, line);
+    tick(20);
+    return_all(3, line);
+    wait_held(1, line, Tokens);
+    pdeact(1);
+    tick(5);
+    return_tokens(1, line, 2, 1'b0);
+    return_all(1, line);
+    wait_held(3, line, Tokens);
+    pdeact(3);
+    tick(20);
+    for (int s = 0; s < NumSlices; s++) begin
+      if (reserved[s] != 0) begin
+        fail($sformatf("%0d credits still reserved toward %0d", reserved[s], s));
+      end
+    end
+
+    $display("persistent: memory's tokens are taken for the winner");
+    start = push_log.size();
+    pact(6, lines[1]);
+    wait_push(6, lines[1], RSP_TOK, packet, start);
+    if (!packet.hdr.memory || (packet.hdr.count != token_cnt_t'(Tokens))) begin
+      fail("persistent take did not bring memory's tokens");
+    end
+    pdeact(6);
+
+    $display("persistent: with the forward credit in use, tokens go through memory");
+    start = push_log.size();
+    send_req(REQ_GETX, lines[2], 0);
+    wait_push(0, lines[2], RSP_TOK, packet, start);
+    drain();
+    pact(4, lines[2]);
+    tick(50);
+    rsv_blocked_q[4] <= 1'b1;
+    return_tokens(0, lines[2], 3, 1'b0);
+    wait_held(4, lines[2], 3);
+    return_all(0, lines[2]);
+    wait_memory(lines[2], Tokens - 3);
+    tick(300);
+    rsv_blocked_q[4] <= 1'b0;
+    wait_held(4, lines[2], Tokens);
+    pdeact(4);
+  endtask
+
+  task automatic test_random(int unsigned cycles);
+    slice_id_t active_line_slice[line_t];
+    int unsigned active_until[NumSlices];
+    bit active[NumSlices];
+    u_mem.stall_percent = 20;
+    u_mem.read_error_percent = 3;
+    u_mem.write_error_percent = 3;
+    rsv_open_percent = 70;
+    $display("random: %0d cycles of mixed traffic", cycles);
+    for (int s = 0; s < NumSlices; s++) begin
+      active[s] = 1'b0;
+    end
+    for (int unsigned c = 0; c < cycles; c++) begin
+      int unsigned choice;
+      slice_id_t slice;
+      line_t line;
+      choice = $urandom_range(99);
+      slice = slice_id_t'($urandom_range(NumSlices - 1));
+      line = lines[$urandom_range(lines.size() - 1)];
+      if ((choice < 6) && (req_queue.size() < 4)) begin
+        send_req(($urandom_range(1) == 1) ? REQ_GETX : REQ_GETS, line, slice,
+                 1'($urandom_range(1)));
+      end else if ((choice < 12) && (rsp_queue.size() < 4)) begin
+        hold_t hold;
+        hold = get_held(slice, line);
+        if (hold.count == Tokens && hold.owner && ($urandom_range(1) == 1)) begin
+          write_line(slice, line);
+        end
+        if (hold.count > 0) begin
+          int unsigned count;
+          count = $urandom_range(hold.count, 1);
+          return_tokens(slice, line, count, hold.owner && (count == hold.count),
+                        1'($urandom_range(1)));
+        end
+      end else if (choice == 12) begin
+        if (!active[slice] && !active_line_slice.exists(line)) begin
+          active[slice] = 1'b1;
+          active_line_slice[line] = slice;
+          active_until[slice] = c + $urandom_range(1500, 200);
+          pact(slice, line);
+        end
+      end
+      for (int s = 0; s < NumSlices; s++) begin
+        if (active[s] && (c >= active_until[s])) begin
+          active[s] = 1'b0;
+          active_line_slice.delete(pt_entries[s].line);
+          pdeact(slice_id_t'(s));
+        end
+      end
+      tick();
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      if (active[s]) begin
+        pdeact(slice_id_t'(s));
+      end
+    end
+    u_mem.stall_percent = 0;
+    u_mem.read_error_percent = 0;
+    u_mem.write_error_percent = 0;
+    rsv_open_percent = 100;
+    $display("random: %0d requests, %0d returns, %0d memory TOKs, %0d MEMDONEs, %0d forwards, %0d error TOKs",
+             reqs_accepted, rsps_accepted, memory_toks, memdones, forwards, error_toks);
+  endtask
+
+  //----------------------------------------------------------------------------------------------
+  // Final checks shared by every test
+
+  task automatic final_checks();
+    return_everything();
+    foreach (memwaits[k]) begin
+      if (memwaits[k] != 0) begin
+        fail($sformatf("%0d MEMWAITs to %0d for line %h never answered", memwaits[k],
+                       k >> LineAddrW, line_t'(k)));
+      end
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      if (reserved[s] != 0) begin
+        fail($sformatf("%0d credits still reserved toward %0d", reserved[s], s));
+      end
+    end
+    if (u_mem.order_violations != 0) begin
+      fail("a take was issued while a write to its line was open");
+    end
+    if (u_mem.protocol_errors != 0) begin
+      fail("memory model saw AXI protocol errors");
+    end
+    if ((error_toks != u_mem.read_errors) || (rd_err_log.size() != u_mem.read_errors)) begin
+      fail($sformatf("%0d read errors, %0d error TOKs, %0d logged", u_mem.read_errors,
+                     error_toks, rd_err_log.size()));
+    end
+    if (wr_err_log.size() != u_mem.write_errors) begin
+      fail($sformatf("%0d write errors, %0d logged", u_mem.write_errors, wr_err_log.size()));
+    end
+  endtask
+
+  // Watchdog
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "watchdog: test %s ran past %0d cycles", test_name, WatchdogCycles);
+  end
+
+  initial begin
+    int unsigned random_cycles;
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "basic";
+    end
+    if (!$value$plusargs("CYCLES=%d", random_cycles)) begin
+      random_cycles = 20000;
+    end
+    build_lines();
+    cycle = 0;
+    rst_ni = 1'b0;
+    mem_ready = 1'b0;
+    pt_entries = '0;
+    pt_act_valid = 1'b0;
+    pt_act_slice = '0;
+    pt_deact_valid = 1'b0;
+    pt_deact_slice = '0;
+    for (int s = 0; s < NumSlices; s++) begin
+      credits_free_q[s] = CreditsPerSource;
+      reserved[s] = 0;
+      rsv_blocked_q[s] = 1'b0;
+    end
+    $display("test %s: home slice %0d, %0d lines", test_name, HomeSlice, lines.size());
+    tick(5);
+    rst_ni = 1'b1;
+
+    // A request waits while memory is not ready, and is served right after
+    send_req(REQ_GETS, lines[PoolLines-2], 0);
+    tick(30);
+    if (reqs_accepted != 0) begin
+      fail("request accepted before memory ready");
+    end
+    @(negedge clk);
+    mem_ready = 1'b1;
+    begin
+      rsp_pkt_t packet;
+      wait_push(0, lines[PoolLines-2], RSP_TOK, packet, 0);
+    end
+
+    case (test_name)
+      "basic": test_basic();
+      "filter_race": test_filter_race();
+      "read_error": test_read_error();
+      "write_error": test_write_error();
+      "persistent": test_persistent();
+      "random": test_random(random_cycles);
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    final_checks();
+
+    if (errors == 0) begin
+      $display("TEST PASSED: %s after %0d cycles", test_name, cycle);
+    end else begin
+      $display("TEST FAILED: %s with %0d errors", test_name, errors);
+    end
+    $finish;
+  end
+
+endmodule

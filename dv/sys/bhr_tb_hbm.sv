@@ -139,7 +139,7 @@ module bhr_tb_hbm
     end
     rd.id = arid_i[port];
     rd.line = line;
-    rd.due = tb_cycle + Latency;
+    rd.due = tb_cycle + Latency - 1;
     rd.beat = 0;
     stat_reads++;
     if (rd_err_all || (rd_err_left.exists(line) && rd_err_left[line] != 0)) begin
@@ -169,7 +169,7 @@ module bhr_tb_hbm
     int unsigned total;
     b.id = aw.id;
     b.line = aw.line;
-    b.due = tb_cycle + Latency;
+    b.due = tb_cycle + Latency - 1;
     b.resp = AXI_RESP_OKAY;
     stat_writes++;
     if (wr_err_all || (wr_err_left.exists(aw.line) && wr_err_left[aw.line] != 0)) begin

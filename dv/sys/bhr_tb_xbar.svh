@@ -111,12 +111,26 @@
     line = addr_line(t.req.addr);
     t.answered[p] = 1'b1;
     t.t_response[p] = longint'(tb_cycle);
-    if (r.op != t.req.op && !t.expect_error) begin
+    if (r.op != t.req.op) begin
       tb_fail($sformatf("slice %0d id %0d: response op %0d for request op %0d", s, r.id, r.op,
                         t.req.op));
     end
     t.error = t.error | r.error;
     if (t.req.op == OP_LOAD || t.req.op == OP_ATOMIC) t.rdata = r.data;
+
+    // Data is zero except for loads and the operand lanes of atomics
+    if (!r.error && t.req.op != OP_LOAD) begin
+      sector_data_t allowed;
+      allowed = '0;
+      if (t.req.op == OP_ATOMIC) begin
+        allowed[t.req.addr[SectorOffsetW-1:0]*8+:32] = '1;
+        if (t.req.amo_size == AMO_SIZE_64) allowed[t.req.addr[SectorOffsetW-1:0]*8+:64] = '1;
+      end
+      if ((r.data & ~allowed) != '0) begin
+        tb_fail($sformatf("slice %0d id %0d: op %0d answered with nonzero data outside its lanes", s,
+                          r.id, t.req.op));
+      end
+    end
 
     // Error responses
     if (t.expect_error) begin

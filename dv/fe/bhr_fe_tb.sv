@@ -1,0 +1,1246 @@
+// Front end testbench with a pipeline model
+
+module bhr_fe_tb;
+  import bhr_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned NumLines = 6;
+  localparam int unsigned TbMshrs = 4;
+  localparam int unsigned TbWcbEntries = 4;
+  localparam int unsigned TbAckSlots = 4;
+  localparam int unsigned TbTargets = 4;
+  localparam int unsigned ParkLineMax = 4;
+  localparam int unsigned SideLatencyMax = 4;
+
+  typedef enum int {
+    K_PIPE,
+    K_SIDE,
+    K_RELEASE
+  } kind_e;
+
+  // Request accepted at the port
+  typedef struct {
+    longint unsigned seq;
+    xbar_req_t req;
+    longint unsigned accept_cycle;
+    kind_e kind;
+    bit malformed;
+  } req_info_t;
+
+  // Store seen at the port, for the release checks
+  typedef struct {
+    longint unsigned seq;
+    bit visible;
+    bit lost;
+    longint unsigned visible_cycle;
+    int gen;
+  } store_info_t;
+
+  // Operation in the pipeline model
+  typedef enum int {
+    SRC_NONE,
+    SRC_TARGET,
+    SRC_REPLAY,
+    SRC_NEW
+  } src_e;
+
+  typedef struct {
+    src_e src;
+    fe_req_t req;
+    line_t line;
+    logic [ParkIdxW-1:0] slot;
+    bit hold;
+    // Filled at P2
+    bit respond;
+    bit stay;
+    bit store_done;
+    bit error;
+  } op_t;
+
+  // Parked request as the reference sees it
+  typedef struct {
+    line_t line;
+    park_cause_e cause;
+    int mshr;
+    longint unsigned age;
+    bit woken;
+    bit issued;
+    bit hold;
+  } parked_t;
+
+  typedef struct {
+    bit busy;
+    line_t line;
+    int life;
+    int phase;
+    xbar_id_t targets[$];
+  } mshr_t;
+
+  typedef struct {
+    bit valid;
+    line_t line;
+    int gen;
+    xbar_id_t acks[$];
+  } wcb_t;
+
+  logic clk;
+  logic rst_ni;
+  logic mem_ready;
+  longint unsigned cycle;
+  int unsigned errors;
+  int unsigned checks;
+  string test_name;
+
+  // Knobs
+  int unsigned n_requests;
+  int unsigned req_rate;
+  int unsigned rsp_ready_rate;
+  int unsigned pipe_ready_rate;
+  int unsigned store_weight;
+  int unsigned load_weight;
+  int unsigned release_weight;
+  int unsigned bad_weight;
+  int unsigned mshr_life_max;
+  int unsigned drain_rate;
+  int unsigned discard_rate;
+  int unsigned active_lines;
+  bit reset_mid;
+
+  // Reference state
+  req_info_t outstanding[xbar_id_t];
+  store_info_t stores[longint unsigned];
+  longint unsigned release_order[$];
+  parked_t parked[xbar_id_t];
+  mshr_t mshr[TbMshrs];
+  wcb_t wcb[TbWcbEntries];
+  int wcb_gen;
+  int gen_stores[int][$];
+  xbar_rsp_t wack_queue[$];
+  xbar_id_t target_queue[$];
+  int line_mshr[line_t];
+  line_t lines[NumLines];
+  longint unsigned seq_next;
+  longint unsigned age_next;
+  int unsigned accepted;
+  int unsigned answered;
+  int hold_mshr;
+  xbar_id_t hold_group[$];
+  xbar_id_t hold_replayed[$];
+  int unsigned hold_results;
+  bit hold_stayed;
+  longint unsigned last_discard_cycle;
+  op_t stage[5];
+
+  // Port driver state
+  bit req_pending;
+  xbar_req_t req_next;
+
+  // Coverage
+  int unsigned n_parked;
+  int unsigned n_replay;
+  int unsigned n_hold_round;
+  int unsigned n_hold_replay;
+  int unsigned n_retire_wake;
+  int unsigned n_release_wait;
+  int unsigned n_release_parked;
+  int unsigned n_release_error;
+  int unsigned n_line_limit;
+  int unsigned n_side;
+  int unsigned n_malformed;
+  int unsigned n_rsp_stall;
+  int unsigned max_side_latency;
+
+  // Design ports
+  cfg_t cfg;
+  logic xbar_req_valid;
+  logic xbar_req_ready;
+  xbar_req_t xbar_req;
+  logic xbar_rsp_valid;
+  logic xbar_rsp_ready;
+  xbar_rsp_t xbar_rsp;
+  logic xreq_valid;
+  logic xreq_ready;
+  fe_req_t xreq;
+  logic preplay_valid;
+  logic preplay_ready;
+  fe_req_t preplay;
+  logic [ParkIdxW-1:0] preplay_slot;
+  logic preplay_hold;
+  logic presult_valid;
+  logic [ParkIdxW-1:0] presult_slot;
+  logic presult_served;
+  park_cause_e presult_cause;
+  mshr_idx_t presult_mshr;
+  logic park_valid;
+  fe_req_t park;
+  park_cause_e park_cause;
+  mshr_idx_t park_mshr;
+  logic pklkp_valid;
+  line_t pklkp_line;
+  logic pklkp_hit;
+  logic rslot_avail;
+  logic rslot_rsv;
+  logic rslot_cancel;
+  logic prsp_valid;
+  xbar_rsp_t prsp;
+  logic store_done_valid;
+  logic store_done_epoch;
+  logic store_done_error;
+  logic retire_valid;
+  mshr_idx_t retire_idx;
+  logic hpark_start;
+  mshr_idx_t hpark_idx;
+  logic hpark_done;
+  wcb_mask_t wcb_valid;
+  wcb_mask_t wcb_drained;
+  wcb_mask_t wcb_discarded;
+  logic wack_valid;
+  logic wack_ready;
+  xbar_rsp_t wack;
+
+  bhr_frontend #(
+      .ATOMICS_EN(1'b1)
+  ) dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_ni),
+      .mem_ready_i       (mem_ready),
+      .cfg_i             (cfg),
+      .xbar_req_valid_i  (xbar_req_valid),
+      .xbar_req_ready_o  (xbar_req_ready),
+      .xbar_req_i        (xbar_req),
+      .xbar_rsp_valid_o  (xbar_rsp_valid),
+      .xbar_rsp_ready_i  (xbar_rsp_ready),
+      .xbar_rsp_o        (xbar_rsp),
+      .xreq_valid_o      (xreq_valid),
+      .xreq_ready_i      (xreq_ready),
+      .xreq_o            (xreq),
+      .preplay_valid_o   (preplay_valid),
+      .preplay_ready_i   (preplay_ready),
+      .preplay_o         (preplay),
+      .preplay_slot_o    (preplay_slot),
+      .preplay_hold_o    (preplay_hold),
+      .presult_valid_i   (presult_valid),
+      .presult_slot_i    (presult_slot),
+      .presult_served_i  (presult_served),
+      .presult_cause_i   (presult_cause),
+      .presult_mshr_i    (presult_mshr),
+      .park_valid_i      (park_valid),
+      .park_i            (park),
+      .park_cause_i      (park_cause),
+      .park_mshr_i       (park_mshr),
+      .pklkp_valid_i     (pklkp_valid),
+      .pklkp_line_i      (pklkp_line),
+      .pklkp_hit_o       (pklkp_hit),
+      .rslot_avail_o     (rslot_avail),
+      .rslot_rsv_i       (rslot_rsv),
+      .rslot_cancel_i    (rslot_cancel),
+      .prsp_valid_i      (prsp_valid),
+      .prsp_i            (prsp),
+      .store_done_valid_i(store_done_valid),
+      .store_done_epoch_i(store_done_epoch),
+      .store_done_error_i(store_done_error),
+      .retire_valid_i    (retire_valid),
+      .retire_idx_i      (retire_idx),
+      .hpark_start_i     (hpark_start),
+      .hpark_idx_i       (hpark_idx),
+      .hpark_done_o      (hpark_done),
+      .wcb_valid_i       (wcb_valid),
+      .wcb_drained_i     (wcb_drained),
+      .wcb_discarded_i   (wcb_discarded),
+      .wack_valid_i      (wack_valid),
+      .wack_ready_o      (wack_ready),
+      .wack_i            (wack)
+  );
+
+  // Clock and watchdog
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $error("watchdog: the test did not finish in %0d cycles", WatchdogCycles);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void expect_true(string what, bit condition);
+    checks++;
+    if (!condition) fail(what);
+  endfunction
+
+  function automatic mshr_idx_t mshr_index(int slot);
+    // Spread the model's MSHRs over the index range
+    return mshr_idx_t'((slot * 37 + 3) % NumMshrs);
+  endfunction
+
+  function automatic int mshr_slot(mshr_idx_t index);
+    for (int i = 0; i < int'(TbMshrs); i++) begin
+      if (mshr_index(i) == index) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic sector_data_t rsp_data(xbar_id_t id);
+    sector_data_t data;
+    for (int w = 0; w < int'(SectorBits / 32); w++) begin
+      data[w*32+:32] = {id, 8'(w), ~id, 8'hA5};
+    end
+    return data;
+  endfunction
+
+  // Reference rule for malformed requests
+  function automatic bit is_malformed(xbar_req_t req);
+    if (req.op > OP_ACQUIRE || req.scope == 2'd3) return 1'b1;
+    if (req.op == OP_ATOMIC) begin
+      if (!cfg.atomics_en) return 1'b1;
+      if (req.amo_size == AMO_SIZE_64 && req.addr[2:0] != 0) return 1'b1;
+      if (req.amo_size == AMO_SIZE_32 && req.addr[1:0] != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Random request with an id not in use
+  function automatic bit make_request(output xbar_req_t req);
+    int unsigned roll;
+    int unsigned total;
+    xbar_id_t id;
+    int tries;
+    tries = 0;
+    do begin
+      id = xbar_id_t'($urandom);
+      tries++;
+    end while (outstanding.exists(
+        id
+    ) && tries < 64);
+    if (outstanding.exists(id)) return 1'b0;
+    req = '0;
+    req.id = id;
+    req.addr = {lines[$urandom_range(active_lines-1)], 7'b0};
+    req.addr[6] = 1'($urandom);
+    req.mask = {$urandom, $urandom};
+    for (int w = 0; w < int'(SectorBits / 32); w++) begin
+      req.data[w*32+:32] = $urandom;
+    end
+    req.scope = scope_e'($urandom_range(2));
+    total = store_weight + load_weight + release_weight + bad_weight + 20;
+    roll = $urandom_range(total - 1);
+    if (roll < store_weight) begin
+      req.op = OP_STORE;
+    end else if (roll < store_weight + load_weight) begin
+      req.op = OP_LOAD;
+    end else if (roll < store_weight + load_weight + release_weight) begin
+      req.op = OP_RELEASE;
+      req.scope = ($urandom_range(3) == 0) ? SCOPE_CHIPLET : SCOPE_DEVICE;
+    end else if (roll < store_weight + load_weight + release_weight + bad_weight) begin
+      case ($urandom_range(
+          3
+      ))
+        0: req.op = xbar_op_e'(3'd5 + 3'($urandom_range(2)));
+        1: req.scope = scope_e'(2'd3);
+        default: begin
+          req.op = OP_ATOMIC;
+          req.amo_size = amo_size_e'($urandom_range(1));
+          req.addr[2:0] = 3'($urandom_range(3) + 1);
+          req.addr[1:0] = (req.amo_size == AMO_SIZE_64) ? req.addr[1:0] : 2'($urandom_range(2) + 1);
+        end
+      endcase
+    end else if (roll < total - 10) begin
+      req.op = OP_ATOMIC;
+      req.amo_op = AMO_ADD;
+      req.amo_size = amo_size_e'($urandom_range(1));
+      req.addr[5:0] = 6'($urandom_range(7) * 8);
+    end else begin
+      req.op = OP_ACQUIRE;
+    end
+    return 1'b1;
+  endfunction
+
+  // Record a request accepted at the port
+  function automatic void note_accept(xbar_req_t req);
+    req_info_t info;
+    info.seq = seq_next++;
+    info.req = req;
+    info.accept_cycle = cycle;
+    info.malformed = is_malformed(req);
+    if (info.malformed || req.op == OP_ACQUIRE ||
+        (req.op == OP_RELEASE && req.scope != SCOPE_DEVICE)) begin
+      info.kind = K_SIDE;
+    end else if (req.op == OP_RELEASE) begin
+      info.kind = K_RELEASE;
+      release_order.push_back(info.seq);
+    end else begin
+      info.kind = K_PIPE;
+    end
+    if (info.kind == K_PIPE && req.op == OP_STORE) begin
+      stores[info.seq] = '{
+          seq: info.seq,
+          visible: 1'b0,
+          lost: 1'b0,
+          visible_cycle: 0,
+          gen: -1
+      };
+    end
+    outstanding[req.id] = info;
+    accepted++;
+  endfunction
+
+  // Check a response taken from the port against the reference
+  function automatic void note_response(xbar_rsp_t rsp);
+    req_info_t info;
+    int unsigned latency;
+    bit lost;
+    bit waited;
+    answered++;
+    if (!outstanding.exists(rsp.id)) begin
+      fail($sformatf("response for id %0d that is not outstanding", rsp.id));
+      return;
+    end
+    info = outstanding[rsp.id];
+    outstanding.delete(rsp.id);
+    checks++;
+    if (rsp.op != info.req.op)
+      fail($sformatf("id %0d: op %0d, expected %0d", rsp.id, rsp.op, info.req.op));
+    latency = int'(cycle - info.accept_cycle);
+    case (info.kind)
+      K_SIDE: begin
+        n_side++;
+        if (info.malformed) n_malformed++;
+        expect_true($sformatf(
+                    "id %0d: side error flag %b, malformed %b", rsp.id, rsp.error, info.malformed),
+                    rsp.error == info.malformed);
+        expect_true($sformatf("id %0d: side data not zero", rsp.id), rsp.data == '0);
+      end
+      K_RELEASE: begin
+        // Every store accepted before the release must be visible
+        lost   = 1'b0;
+        waited = 1'b0;
+        foreach (stores[s]) begin
+          if (s < info.seq) begin
+            if (!stores[s].visible) begin
+              fail($sformatf("release id %0d answered before store %0d is visible", rsp.id, s));
+            end else begin
+              if (stores[s].lost && stores[s].visible_cycle > info.accept_cycle) lost = 1'b1;
+              if (stores[s].visible_cycle >= info.accept_cycle) waited = 1'b1;
+            end
+          end
+        end
+        if (waited) n_release_wait++;
+        expect_true($sformatf("release id %0d answered out of order", rsp.id),
+                    release_order.size() != 0 && release_order[0] == info.seq);
+        if (release_order.size() != 0) void'(release_order.pop_front());
+        // A lost store must be reported; an error needs a discard while the release waited
+        if (lost) begin
+          n_release_error++;
+          expect_true($sformatf("release id %0d: a store was lost but error is 0", rsp.id),
+                      rsp.error);
+        end else if (rsp.error) begin
+          expect_true($sformatf("release id %0d: error with no discard while waiting", rsp.id),
+                      last_discard_cycle >= info.accept_cycle);
+        end
+        expect_true($sformatf("release id %0d: data not zero", rsp.id), rsp.data == '0);
+        if (!waited && latency > max_side_latency && xbar_rsp_ready_rate_full()) begin
+          max_side_latency = latency;
+        end
+      end
+      default: begin
+        if (info.req.op == OP_STORE && info.req.scope == SCOPE_DEVICE) begin
+          expect_true($sformatf("id %0d: device store error %b", rsp.id, rsp.error), stores.exists(
+                      info.seq) && rsp.error == stores[info.seq].lost);
+        end else begin
+          expect_true($sformatf("id %0d: pipeline response error", rsp.id), !rsp.error);
+        end
+        if (!(info.req.op == OP_STORE && info.req.scope == SCOPE_DEVICE)) begin
+          expect_true($sformatf("id %0d: data mismatch", rsp.id), rsp.data == rsp_data(rsp.id));
+        end
+      end
+    endcase
+    if (info.kind == K_SIDE && xbar_rsp_ready_rate_full()) begin
+      if (latency > max_side_latency) max_side_latency = latency;
+    end
+    if (info.kind == K_PIPE && info.req.op == OP_STORE && stores.exists(info.seq)) begin
+      // The store's own response does not make it visible; its buffer entry drain does
+    end
+  endfunction
+
+  function automatic bit xbar_rsp_ready_rate_full();
+    return rsp_ready_rate >= 100;
+  endfunction
+
+  // Parked requests of a line, oldest first
+  function automatic void line_parked(line_t line, ref xbar_id_t ids[$]);
+    ids.delete();
+    foreach (parked[id]) begin
+      if (parked[id].line == line) ids.push_back(id);
+    end
+    ids.sort() with (parked[item].age);
+  endfunction
+
+  function automatic int count_parked(line_t line);
+    xbar_id_t ids[$];
+    line_parked(line, ids);
+    return ids.size();
+  endfunction
+
+  // Wake the reference's parked requests on an event
+  function automatic void wake_parked(bit retire, int retire_mshr, bit wcb_event);
+    foreach (parked[id]) begin
+      if (parked[id].issued || parked[id].hold) continue;
+      if ((retire && parked[id].cause == PARK_ON_MSHR && parked[id].mshr == retire_mshr) ||
+          (retire && parked[id].cause == PARK_ANY_MSHR) ||
+          (wcb_event && parked[id].cause == PARK_ON_WCB)) begin
+        parked[id].woken = 1'b1;
+      end
+    end
+  endfunction
+
+  // Buffer model
+  function automatic int wcb_find(line_t line);
+    foreach (wcb[e]) if (wcb[e].valid && wcb[e].line == line) return e;
+    return -1;
+  endfunction
+
+  function automatic int wcb_free();
+    foreach (wcb[e]) if (!wcb[e].valid) return e;
+    return -1;
+  endfunction
+
+  function automatic wcb_mask_t wcb_mask();
+    wcb_mask_t mask;
+    mask = '0;
+    foreach (wcb[e]) mask[e] = wcb[e].valid;
+    return mask;
+  endfunction
+
+  // P2 decision of the pipeline model for a crossbar request, new or replayed
+  function automatic void decide(ref op_t op, output bit serve, output park_cause_e cause,
+                                 output int cause_mshr);
+    int m;
+    int e;
+    xbar_req_t req;
+    req = op.req.req;
+    serve = 1'b0;
+    cause = PARK_ANY_MSHR;
+    cause_mshr = 0;
+    m = line_mshr.exists(op.line) ? line_mshr[op.line] : -1;
+    if (m >= 0) begin
+      cause = PARK_ON_MSHR;
+      cause_mshr = m;
+    end
+    if (op.src == SRC_NEW && pklkp_hit) return;
+    if (op.hold && hold_stayed) return;
+    if (m >= 0 && !op.hold) begin
+      if (req.op == OP_LOAD && mshr[m].targets.size() < TbTargets && mshr[m].phase == 0) begin
+        mshr[m].targets.push_back(req.id);
+        serve = 1'b1;
+        op.respond = 1'b0;
+      end
+      return;
+    end
+    if (req.op == OP_STORE) begin
+      e = wcb_find(op.line);
+      if (e >= 0 && req.scope == SCOPE_DEVICE && wcb[e].acks.size() >= TbAckSlots) begin
+        cause = PARK_ON_WCB;
+        return;
+      end
+      if (e < 0) begin
+        e = wcb_free();
+        if (e < 0) begin
+          cause = PARK_ON_WCB;
+          return;
+        end
+        wcb[e].valid = 1'b1;
+        wcb[e].line  = op.line;
+        wcb[e].gen   = wcb_gen++;
+        wcb[e].acks.delete();
+      end
+      if (req.scope == SCOPE_DEVICE) wcb[e].acks.push_back(req.id);
+      gen_stores[wcb[e].gen].push_back(int'(outstanding[req.id].seq));
+      stores[outstanding[req.id].seq].gen = wcb[e].gen;
+      op.store_done = 1'b1;
+      op.respond = (req.scope != SCOPE_DEVICE);
+      serve = 1'b1;
+      return;
+    end
+    if (op.hold || $urandom_range(1)) begin
+      op.respond = 1'b1;
+      serve = 1'b1;
+      return;
+    end
+    // Miss: allocate an MSHR with the request as its first target
+    for (int i = 0; i < int'(TbMshrs); i++) begin
+      if (!mshr[i].busy) begin
+        mshr[i].busy  = 1'b1;
+        mshr[i].line  = op.line;
+        mshr[i].life  = $urandom_range(mshr_life_max, 10);
+        mshr[i].phase = 0;
+        mshr[i].targets.delete();
+        mshr[i].targets.push_back(req.id);
+        line_mshr[op.line] = i;
+        serve = 1'b1;
+        cause = PARK_ON_MSHR;
+        cause_mshr = i;
+        return;
+      end
+    end
+  endfunction
+
+  task automatic drive_idle();
+    xreq_ready = 1'b0;
+    preplay_ready = 1'b0;
+    presult_valid = 1'b0;
+    park_valid = 1'b0;
+    pklkp_valid = 1'b0;
+    rslot_rsv = 1'b0;
+    rslot_cancel = 1'b0;
+    prsp_valid = 1'b0;
+    store_done_valid = 1'b0;
+    store_done_error = 1'b0;
+    retire_valid = 1'b0;
+    hpark_start = 1'b0;
+    wcb_drained = '0;
+    wcb_discarded = '0;
+  endtask
+
+  // One cycle of the models, at the falling edge
+  task automatic step(bit traffic);
+    op_t op;
+    bit serve;
+    park_cause_e cause;
+    int cause_mshr;
+    int retire_slot;
+    bit wcb_event;
+    xbar_id_t ids[$];
+
+    drive_idle();
+
+    // P4: response or returned slot, store completion
+    op = stage[4];
+    if (op.src != SRC_NONE) begin
+      if (op.respond) begin
+        prsp_valid = 1'b1;
+        prsp.id = op.req.req.id;
+        prsp.op = op.req.req.op;
+        prsp.error = 1'b0;
+        prsp.data = rsp_data(op.req.req.id);
+      end else begin
+        rslot_cancel = 1'b1;
+      end
+      if (op.store_done) begin
+        store_done_valid = 1'b1;
+        store_done_epoch = op.req.epoch;
+      end
+    end
+
+    // MSHR life: targets answered, then the parked round, then retirement
+    retire_slot = -1;
+    for (int i = 0; i < int'(TbMshrs); i++) begin
+      if (!mshr[i].busy) continue;
+      if (mshr[i].phase == 0) begin
+        if (mshr[i].life > 0) begin
+          mshr[i].life--;
+        end else if (hold_mshr < 0) begin
+          foreach (mshr[i].targets[t]) target_queue.push_back(mshr[i].targets[t]);
+          mshr[i].targets.delete();
+          if ($urandom_range(3) != 0) begin
+            // Start the hold round for the parked requests of the line
+            hold_mshr   = i;
+            hpark_start = 1'b1;
+            hpark_idx   = mshr_index(i);
+            hold_group.delete();
+            hold_replayed.delete();
+            hold_results = 0;
+            hold_stayed  = 1'b0;
+            line_parked(mshr[i].line, ids);
+            foreach (ids[k]) begin
+              if (hold_group.size() >= HoldParkedMax) break;
+              if (parked[ids[k]].issued || parked[ids[k]].woken ||
+                  parked[ids[k]].cause != PARK_ON_MSHR || parked[ids[k]].mshr != i)
+                break;
+              hold_group.push_back(ids[k]);
+              parked[ids[k]].hold = 1'b1;
+            end
+            if (hold_group.size() != 0) n_hold_round++;
+            mshr[i].phase = 1;
+          end else begin
+            mshr[i].phase = 2;
+          end
+        end
+      end else if (mshr[i].phase == 2 && retire_slot < 0 && target_queue.size() == 0) begin
+        retire_slot = i;
+      end
+    end
+    if (hpark_done) begin
+      expect_true("hpark_done without a hold round", hold_mshr >= 0);
+      if (hold_mshr >= 0) begin
+        expect_true("hpark_done before every replay of the round came back",
+                    hold_results == hold_replayed.size());
+        if (!hold_stayed) begin
+          expect_true($sformatf(
+                      "hold round replayed %0d of %0d", hold_replayed.size(), hold_group.size()),
+                      hold_replayed.size() == hold_group.size());
+        end
+        foreach (hold_group[k]) if (parked.exists(hold_group[k])) parked[hold_group[k]].hold = 0;
+        mshr[hold_mshr].phase = 2;
+        hold_mshr = -1;
+      end
+    end
+    if (retire_slot >= 0) begin
+      retire_valid = 1'b1;
+      retire_idx   = mshr_index(retire_slot);
+      line_mshr.delete(mshr[retire_slot].line);
+      mshr[retire_slot].busy = 1'b0;
+    end
+
+    // Buffer drain or discard of one entry whose line has no MSHR
+    wcb_event = 1'b0;
+    if ($urandom_range(99) < drain_rate) begin
+      int e;
+      e = $urandom_range(TbWcbEntries - 1);
+      if (wcb[e].valid && !line_mshr.exists(wcb[e].line)) begin
+        bit discard;
+        discard = ($urandom_range(999) < discard_rate);
+        foreach (wcb[e].acks[k]) begin
+          wack_queue.push_back('{id: wcb[e].acks[k], op: OP_STORE, error: discard, data: '0});
+        end
+        if (gen_stores.exists(wcb[e].gen)) begin
+          int members[$];
+          members = gen_stores[wcb[e].gen];
+          foreach (members[k]) begin
+            stores[members[k]].visible = 1'b1;
+            stores[members[k]].lost = discard;
+            stores[members[k]].visible_cycle = cycle;
+          end
+          gen_stores.delete(wcb[e].gen);
+        end
+        wcb[e].valid = 1'b0;
+        if (discard) begin
+          wcb_discarded[e]   = 1'b1;
+          last_discard_cycle = cycle;
+        end else begin
+          wcb_drained[e] = 1'b1;
+        end
+        wcb_event = 1'b1;
+      end
+    end
+
+    // P2: decide, park or report the replay's outcome
+    op = stage[2];
+    if (op.src == SRC_NEW || op.src == SRC_REPLAY) begin
+      // The parked-line lookup sees every park and free before this cycle
+      expect_true(
+          $sformatf(
+          "pklkp_hit %b for line %0h with %0d parked", pklkp_hit, op.line, count_parked(op.line)),
+          pklkp_hit == (count_parked(op.line) != 0));
+      op.respond = 1'b0;
+      decide(op, serve, cause, cause_mshr);
+      if (op.src == SRC_NEW) begin
+        if (!serve) begin
+          park_valid = 1'b1;
+          park = op.req;
+          park_cause = cause;
+          park_mshr = mshr_index(cause_mshr);
+          parked[op.req.req.id] = '{
+              line: op.line,
+              cause: cause,
+              mshr: cause_mshr,
+              age: age_next++,
+              woken: 0,
+              issued: 0,
+              hold: 0
+          };
+          if ((retire_valid && ((cause == PARK_ON_MSHR && retire_slot == cause_mshr) ||
+                                cause == PARK_ANY_MSHR)) ||
+              (wcb_event && cause == PARK_ON_WCB)) begin
+            parked[op.req.req.id].woken = 1'b1;
+          end
+          n_parked++;
+          expect_true($sformatf("more than %0d requests of a line parked", ParkLineMax),
+                      count_parked(op.line) <= ParkLineMax);
+        end
+      end else begin
+        presult_valid  = 1'b1;
+        presult_slot   = op.slot;
+        presult_served = serve;
+        presult_cause  = cause;
+        presult_mshr   = mshr_index(cause_mshr);
+        if (op.hold) begin
+          hold_results++;
+          if (!serve) hold_stayed = 1'b1;
+        end
+        if (serve) begin
+          parked.delete(op.req.req.id);
+        end else begin
+          parked[op.req.req.id].cause = cause;
+          parked[op.req.req.id].mshr = cause_mshr;
+          parked[op.req.req.id].issued = 1'b0;
+          parked[op.req.req.id].hold = 1'b0;
+          parked[op.req.req.id].woken =
+              (retire_valid && ((cause == PARK_ON_MSHR && retire_slot == cause_mshr) ||
+                                cause == PARK_ANY_MSHR)) || (wcb_event && cause == PARK_ON_WCB);
+        end
+        // Re-point the other waiting requests of the line, or wake them when it leaves with no
+        // MSHR to wait for
+        foreach (parked[id]) begin
+          if (id != op.req.req.id && parked[id].line == op.line && !parked[id].issued &&
+              !parked[id].hold) begin
+            if (cause == PARK_ON_MSHR) begin
+              parked[id].cause = PARK_ON_MSHR;
+              parked[id].mshr  = cause_mshr;
+              parked[id].woken = 1'b0;
+            end else if (serve) begin
+              parked[id].woken = 1'b1;
+            end
+          end
+        end
+        if (op.hold && !serve) begin
+          foreach (hold_group[k]) begin
+            if (parked.exists(
+                    hold_group[k]
+                ) && !parked[hold_group[k]].issued && parked[hold_group[k]].line == op.line) begin
+              parked[hold_group[k]].hold = 1'b0;
+            end
+          end
+        end
+      end
+    end
+    stage[2] = op;
+
+    // Wake the reference's parked requests, after this cycle's pushes and results
+    if (retire_valid || wcb_event) begin
+      foreach (parked[id]) begin
+        if (parked[id].cause == PARK_ON_MSHR && retire_valid && parked[id].mshr == retire_slot &&
+            !parked[id].woken && !parked[id].issued) begin
+          n_retire_wake++;
+        end
+      end
+      wake_parked(retire_valid, retire_slot, wcb_event);
+    end
+    wcb_valid = wcb_mask();
+
+    // P0: pick a source that holds a response slot
+    if (rslot_avail && $urandom_range(99) < pipe_ready_rate) begin
+      op = '{default: '0};
+      op.src = SRC_NONE;
+      if (target_queue.size() != 0) begin
+        op.src = SRC_TARGET;
+        op.req.req.id = target_queue.pop_front();
+        op.req.req.op = outstanding.exists(op.req.req.id) ? outstanding[op.req.req.id].req.op :
+            OP_LOAD;
+        op.respond = 1'b1;
+      end else if (preplay_valid) begin
+        op.src = SRC_REPLAY;
+        op.req = preplay;
+        op.slot = preplay_slot;
+        op.hold = preplay_hold;
+        preplay_ready = 1'b1;
+        check_replay(op);
+      end else if (xreq_valid) begin
+        op.src = SRC_NEW;
+        op.req = xreq;
+        xreq_ready = 1'b1;
+        expect_true("request passed while its line is full", count_parked(addr_line(xreq.req.addr)
+                    ) < ParkLineMax);
+      end
+      if (op.src != SRC_NONE) begin
+        rslot_rsv = 1'b1;
+        op.line   = addr_line(op.req.req.addr);
+        if (op.src != SRC_TARGET) begin
+          pklkp_valid = 1'b1;
+          pklkp_line  = op.line;
+        end
+      end
+      stage[0] = op;
+    end else begin
+      stage[0] = '{default: '0};
+      stage[0].src = SRC_NONE;
+    end
+
+    // Line limit seen at the port
+    if (!xreq_valid && dut.queue_cnt_q != 0 && count_parked(dut.queue_line) >= ParkLineMax) begin
+      n_line_limit++;
+    end
+
+    // Buffer acknowledgements
+    wack_valid = (wack_queue.size() != 0);
+    if (wack_valid) wack = wack_queue[0];
+
+    // Port requests
+    if (traffic && !req_pending && $urandom_range(99) < req_rate && accepted < n_requests) begin
+      req_pending = make_request(req_next);
+    end
+    xbar_req_valid = req_pending;
+    xbar_req = req_next;
+    xbar_rsp_ready = ($urandom_range(99) < rsp_ready_rate);
+    if (xbar_rsp_valid && !xbar_rsp_ready) n_rsp_stall++;
+
+    // Handshakes at the coming rising edge
+    #1;
+    if (xbar_req_valid && xbar_req_ready) begin
+      expect_true("request accepted while memory is not ready", mem_ready);
+      note_accept(xbar_req);
+      req_pending = 1'b0;
+    end
+    if (xbar_rsp_valid && xbar_rsp_ready) begin
+      note_response(xbar_rsp);
+    end
+    if (wack_valid && wack_ready) begin
+      void'(wack_queue.pop_front());
+    end
+
+    // Advance the pipeline model
+    stage[4] = stage[3];
+    stage[3] = stage[2];
+    stage[2] = stage[1];
+    stage[1] = stage[0];
+  endtask
+
+  // A replay must be the oldest parked request of its line and woken, or the next of the round
+  function automatic void check_replay(op_t op);
+    xbar_id_t id;
+    xbar_id_t ids[$];
+    id = op.req.req.id;
+    n_replay++;
+    if (!parked.exists(id)) begin
+      fail($sformatf("replay of id %0d, which is not parked", id));
+      return;
+    end
+    if (op.hold) begin
+      n_hold_replay++;
+      expect_true($sformatf("hold replay of id %0d outside a round", id), hold_mshr >= 0);
+      expect_true(
+          $sformatf("hold replay of id %0d out of order", id),
+          hold_replayed.size() < hold_group.size() && hold_group[hold_replayed.size()] == id);
+      hold_replayed.push_back(id);
+    end else begin
+      line_parked(parked[id].line, ids);
+      expect_true($sformatf("replay of id %0d overtakes an older request of its line", id),
+                  ids.size() != 0 && ids[0] == id);
+      expect_true($sformatf("replay of id %0d that was never woken", id), parked[id].woken);
+    end
+    parked[id].issued = 1'b1;
+    parked[id].woken  = 1'b0;
+  endfunction
+
+  // Print the replay queue and the models when the test stalls
+  task automatic dump_state();
+    for (int i = 0; i < int'(ParkEntries); i++) begin
+      if (dut.u_park.valid_q[i]) begin
+        $display("  slot %0d: id %0d line %0h state %0d cause %0d mshr %0d hold %b", i,
+                 dut.u_park.u_requests.g_flops.mem_q[i][$bits(fe_req_t)-1-3-2-48-64-512-:8],
+                 dut.u_park.line_q[i], dut.u_park.state_q[i], dut.u_park.cause_q[i],
+                 dut.u_park.mshr_q[i], dut.u_park.hold_q[i]);
+      end
+    end
+    foreach (parked[id]) begin
+      $display("  model id %0d: line %0h cause %0d mshr %0d woken %b issued %b hold %b age %0d",
+               id, parked[id].line, parked[id].cause, mshr_index(parked[id].mshr),
+               parked[id].woken, parked[id].issued, parked[id].hold, parked[id].age);
+    end
+    foreach (mshr[i]) begin
+      $display("  mshr %0d (%0d): busy %b line %0h phase %0d life %0d", i, mshr_index(i),
+               mshr[i].busy, mshr[i].line, mshr[i].phase, mshr[i].life);
+    end
+    $display("  queue %0d, xreq_valid %b, preplay_valid %b, hold_mshr %0d", dut.queue_cnt_q,
+             xreq_valid, preplay_valid, hold_mshr);
+  endtask
+
+  // Reset every model
+  task automatic reset_models();
+    outstanding.delete();
+    stores.delete();
+    release_order.delete();
+    parked.delete();
+    wack_queue.delete();
+    target_queue.delete();
+    line_mshr.delete();
+    gen_stores.delete();
+    foreach (mshr[i]) begin
+      mshr[i].busy = 1'b0;
+      mshr[i].targets.delete();
+    end
+    foreach (wcb[e]) begin
+      wcb[e].valid = 1'b0;
+      wcb[e].acks.delete();
+    end
+    foreach (stage[i]) begin
+      stage[i] = '{default: '0};
+      stage[i].src = SRC_NONE;
+    end
+    hold_mshr = -1;
+    hold_group.delete();
+    hold_replayed.delete();
+    req_pending = 1'b0;
+    xbar_req_valid = 1'b0;
+    wack_valid = 1'b0;
+    wcb_valid = '0;
+    drive_idle();
+  endtask
+
+  task automatic run(int unsigned cycles, bit traffic);
+    repeat (cycles) begin
+      @(negedge clk);
+      cycle++;
+      step(traffic);
+    end
+  endtask
+
+  // Run until every request is answered and nothing is left parked
+  task automatic settle();
+    int unsigned waited;
+    waited = 0;
+    while ((outstanding.size() != 0 || parked.size() != 0 || wack_queue.size() != 0 ||
+            wcb_mask() != '0 || req_pending) && waited < 50000) begin
+      run(1, 1'b0);
+      waited++;
+      // Let the buffer drain once traffic stops
+      drain_rate = 50;
+    end
+    expect_true($sformatf("%0d requests never answered", outstanding.size()),
+                outstanding.size() == 0);
+    expect_true($sformatf("%0d requests left parked", parked.size()), parked.size() == 0);
+  endtask
+
+  // Side path: acquire, narrow release, malformed and an empty device release
+  task automatic side_test();
+    xbar_req_t req;
+    int unsigned latency;
+    int unsigned accept_cycle;
+    xbar_req_t reqs[$];
+    $display("side path: latency with an idle response port");
+    rsp_ready_rate = 100;
+    req = '0;
+    req.op = OP_ACQUIRE;
+    req.scope = SCOPE_DEVICE;
+    reqs.push_back(req);
+    req.op = OP_RELEASE;
+    req.scope = SCOPE_CHIPLET;
+    reqs.push_back(req);
+    req.scope = SCOPE_WORKGROUP;
+    reqs.push_back(req);
+    req.scope = SCOPE_DEVICE;
+    reqs.push_back(req);
+    req.op = xbar_op_e'(3'd7);
+    reqs.push_back(req);
+    req.op = OP_LOAD;
+    req.scope = scope_e'(2'd3);
+    reqs.push_back(req);
+    req.op = OP_ATOMIC;
+    req.scope = SCOPE_DEVICE;
+    req.amo_size = AMO_SIZE_64;
+    req.addr[5:0] = 6'd4;
+    reqs.push_back(req);
+    req.amo_size  = AMO_SIZE_32;
+    req.addr[5:0] = 6'd2;
+    reqs.push_back(req);
+    foreach (reqs[k]) begin
+      req = reqs[k];
+      req.id = xbar_id_t'(k + 1);
+      @(negedge clk);
+      cycle++;
+      req_pending = 1'b1;
+      req_next = req;
+      step(1'b0);
+      accept_cycle = int'(cycle);
+      while (outstanding.exists(
+          req.id
+      ) || req_pending) begin
+        run(1, 1'b0);
+      end
+      latency = int'(cycle) - accept_cycle;
+      $display("  op %0d scope %0d: answered %0d cycles after acceptance", req.op, req.scope,
+               latency);
+      expect_true($sformatf("side answer took %0d cycles", latency), latency <= SideLatencyMax);
+      expect_true("malformed request reached the pipeline",
+                  stage[1].src == SRC_NONE && stage[2].src == SRC_NONE);
+    end
+
+    // Disabled atomics are malformed
+    cfg.atomics_en = 1'b0;
+    req = '0;
+    req.op = OP_ATOMIC;
+    req.scope = SCOPE_DEVICE;
+    req.id = 8'd40;
+    @(negedge clk);
+    cycle++;
+    req_pending = 1'b1;
+    req_next = req;
+    step(1'b0);
+    while (outstanding.exists(req.id) || req_pending) run(1, 1'b0);
+    cfg.atomics_en = 1'b1;
+  endtask
+
+  // No acceptance in reset or before memory is ready
+  task automatic ready_test();
+    $display("port closed in reset and until memory is ready");
+    req_pending = 1'b1;
+    req_next = '0;
+    req_next.op = OP_ACQUIRE;
+    req_next.id = 8'd99;
+    rst_ni = 1'b0;
+    mem_ready = 1'b0;
+    repeat (5) begin
+      run(1, 1'b0);
+      expect_true("ready in reset", !xbar_req_ready);
+    end
+    rst_ni = 1'b1;
+    repeat (20) begin
+      run(1, 1'b0);
+      expect_true("ready before memory is ready", !xbar_req_ready);
+    end
+    mem_ready = 1'b1;
+    run(4, 1'b0);
+    expect_true("request not accepted once memory is ready", !req_pending);
+    while (outstanding.size() != 0) run(1, 1'b0);
+    mem_ready = 1'b0;
+    run(3, 1'b0);
+    expect_true("ready while memory is not ready", !xbar_req_ready);
+    mem_ready = 1'b1;
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    seq_next = 0;
+    age_next = 0;
+    accepted = 0;
+    answered = 0;
+    wcb_gen = 0;
+    last_discard_cycle = 0;
+    max_side_latency = 0;
+    cfg = '0;
+    cfg.atomics_en = 1'b1;
+    cfg.timeout = 12'd96;
+    cfg.backoff_mask = 5'h1F;
+    foreach (lines[i]) begin
+      lines[i] = line_t'({$urandom, $urandom});
+      lines[i][7:0] = 8'(i);
+    end
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+
+    // Defaults
+    n_requests = 3000;
+    req_rate = 60;
+    rsp_ready_rate = 70;
+    pipe_ready_rate = 80;
+    store_weight = 35;
+    load_weight = 35;
+    release_weight = 6;
+    bad_weight = 3;
+    mshr_life_max = 120;
+    drain_rate = 10;
+    discard_rate = 20;
+    active_lines = NumLines;
+    reset_mid = 1'b0;
+    case (test_name)
+      "park": begin
+        n_requests = 1500;
+        active_lines = 2;
+        store_weight = 60;
+        load_weight = 25;
+        release_weight = 4;
+        mshr_life_max = 200;
+        drain_rate = 4;
+      end
+      "release": begin
+        store_weight = 50;
+        load_weight = 20;
+        release_weight = 20;
+        discard_rate = 60;
+        rsp_ready_rate = 50;
+      end
+      "random": begin
+        reset_mid = 1'b1;
+      end
+      default: ;
+    endcase
+
+    rst_ni = 1'b0;
+    mem_ready = 1'b0;
+    xbar_req = '0;
+    req_next = '0;
+    xbar_rsp_ready = 1'b0;
+    wack = '0;
+    prsp = '0;
+    park = '0;
+    pklkp_line = '0;
+    presult_slot = '0;
+    presult_cause = PARK_ON_MSHR;
+    presult_mshr = '0;
+    park_cause = PARK_ON_MSHR;
+    park_mshr = '0;
+    retire_idx = '0;
+    hpark_idx = '0;
+    store_done_epoch = 1'b0;
+    reset_models();
+    ready_test();
+
+    if (test_name == "side") begin
+      side_test();
+    end else begin
+      $display("%s: %0d requests", test_name, n_requests);
+      if (reset_mid) begin
+        run(3000, 1'b1);
+        $display("  reset in mid-traffic after %0d requests", accepted);
+        @(negedge clk);
+        rst_ni = 1'b0;
+        reset_models();
+        accepted = 0;
+        run(3, 1'b0);
+        // Offer a request in the first cycle after reset
+        @(negedge clk);
+        cycle++;
+        rst_ni = 1'b1;
+        #1;
+        expect_true("ready in the first cycle after reset", !xbar_req_ready);
+        step(1'b1);
+      end
+      while (accepted < n_requests) begin
+        int unsigned answered_before;
+        answered_before = answered;
+        run(1000, 1'b1);
+        if (answered == answered_before) begin
+          fail("no progress in 1000 cycles");
+          dump_state();
+          break;
+        end
+        $display("  %0d accepted, %0d answered, %0d parked, %0d replays, %0d errors", accepted,
+                 answered, n_parked, n_replay, errors);
+      end
+      settle();
+    end
+
+    $display("parked %0d, replays %0d, hold rounds %0d, hold replays %0d, retire wakes %0d",
+             n_parked, n_replay, n_hold_round, n_hold_replay, n_retire_wake);
+    $display("releases that waited %0d, with a lost store %0d, line limit cycles %0d",
+             n_release_wait, n_release_error, n_line_limit);
+    $display("side answers %0d (malformed %0d), response stalls %0d", n_side, n_malformed,
+             n_rsp_stall);
+    if (test_name == "park") begin
+      expect_true(
+          "park cases not reached",
+          n_hold_round != 0 && n_hold_replay != 0 && n_retire_wake != 0 && n_line_limit != 0);
+    end
+    if (test_name == "release") begin
+      expect_true("release cases not reached", n_release_wait != 0 && n_release_error != 0);
+    end
+    if (test_name == "side") begin
+      expect_true("side cases not reached", n_side >= 9 && n_malformed >= 5);
+    end
+    $display("%0d checks, %0d errors", checks, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

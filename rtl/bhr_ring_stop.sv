@@ -116,10 +116,20 @@ module bhr_ring_stop
   localparam int unsigned PmsgCountW = $clog2(PmsgEntries + 1);
 
   logic        enable;
+  logic        running_q;
   slice_mask_t self_bit;
   slice_mask_t cw_route;
 
-  assign enable   = mem_ready_i;
+  // Keep local ports closed during reset and the cycle after, whatever memory ready says
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign enable   = mem_ready_i && running_q;
   assign self_bit = slice_mask_t'(1) << slice_id_i;
 
   // Find the destinations reached clockwise
@@ -312,12 +322,15 @@ module bhr_ring_stop
   localparam int unsigned Candidates = 3;
 
   logic          [Candidates-1:0] cand_valid;
-  ring_req_msg_t                  cand_msg   [Candidates];
+  ring_req_msg_t                  cand_msg     [Candidates];
   logic          [Candidates-1:0] cand_snoop;
   logic          [Candidates-1:0] cand_home;
   logic          [Candidates-1:0] cand_grant;
-  logic          [           1:0] rotate_q;
-  logic          [           1:0] rotate_d;
+  logic          [          15:0] lfsr_q;
+  logic          [           2:0] local_wait_q;
+  logic                           cw_first;
+  logic                           local_first;
+  int unsigned                    order        [Candidates];
 
   assign cand_valid[0] = cw_arrive && !cw_arrive_persistent;
   assign cand_valid[1] = ccw_arrive && !ccw_arrive_persistent;
@@ -333,11 +346,29 @@ module bhr_ring_stop
     end
   end
 
-  // Grant in rotating order; a flit that needs a busy or full queue keeps its bit
+  // Order the candidates. A reserved slot is one some stop is waiting for, so its flit ejects
+  // first. Between equals a pseudo-random bit decides, because a fixed rotation can fall in step
+  // with the ring period and refuse the same flit on every pass. The local request goes last
+  // unless it has waited four cycles.
+  assign cw_first = (ring_cw_req_i.rsv.valid != ring_ccw_req_i.rsv.valid) ?
+                    ring_cw_req_i.rsv.valid : lfsr_q[0];
+  assign local_first = local_wait_q[2];
+
+  always_comb begin
+    order[0] = cw_first ? 0 : 1;
+    order[1] = cw_first ? 1 : 0;
+    order[2] = 2;
+    if (local_first) begin
+      order[2] = order[1];
+      order[1] = order[0];
+      order[0] = 2;
+    end
+  end
+
+  // Grant in that order; a flit that needs a busy or full queue keeps its bit
   always_comb begin
     logic snoop_used;
     logic home_used;
-    int unsigned cand;
     snoop_used = 1'b0;
     home_used = 1'b0;
     cand_grant = '0;
@@ -345,24 +376,20 @@ module bhr_ring_stop
     hreq_valid_o = 1'b0;
     snp_o = cand_msg[0];
     hreq_o = cand_msg[0];
-    for (int unsigned offset = 0; offset < Candidates; offset++) begin
-      cand = int'(rotate_q) + offset;
-      if (cand >= Candidates) begin
-        cand = cand - Candidates;
-      end
-      if (cand_valid[cand]
-          && (!cand_snoop[cand] || (snp_ready_i && !snoop_used))
-          && (!cand_home[cand] || (hreq_ready_i && !home_used))) begin
-        cand_grant[cand] = 1'b1;
-        if (cand_snoop[cand]) begin
+    for (int unsigned rank = 0; rank < Candidates; rank++) begin
+      if (cand_valid[order[rank]]
+          && (!cand_snoop[order[rank]] || (snp_ready_i && !snoop_used))
+          && (!cand_home[order[rank]] || (hreq_ready_i && !home_used))) begin
+        cand_grant[order[rank]] = 1'b1;
+        if (cand_snoop[order[rank]]) begin
           snoop_used = 1'b1;
           snp_valid_o = 1'b1;
-          snp_o = cand_msg[cand];
+          snp_o = cand_msg[order[rank]];
         end
-        if (cand_home[cand]) begin
+        if (cand_home[order[rank]]) begin
           home_used = 1'b1;
           hreq_valid_o = 1'b1;
-          hreq_o = cand_msg[cand];
+          hreq_o = cand_msg[order[rank]];
         end
       end
     end
@@ -371,13 +398,19 @@ module bhr_ring_stop
   assign cw_eject  = cand_grant[0];
   assign ccw_eject = cand_grant[1];
   assign tloc_pop  = cand_grant[2];
-  assign rotate_d  = (rotate_q == 2'd2) ? 2'd0 : rotate_q + 2'd1;
 
+  // Step the tie-break register and age the local request
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rotate_q <= '0;
+      lfsr_q <= 16'hace1;
+      local_wait_q <= '0;
     end else begin
-      rotate_q <= rotate_d;
+      lfsr_q <= {lfsr_q[14:0], lfsr_q[15] ^ lfsr_q[13] ^ lfsr_q[12] ^ lfsr_q[10]};
+      if (!cand_valid[2] || cand_grant[2]) begin
+        local_wait_q <= '0;
+      end else if (!local_first) begin
+        local_wait_q <= local_wait_q + 3'd1;
+      end
     end
   end
 

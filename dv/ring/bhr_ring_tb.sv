@@ -266,10 +266,6 @@ module bhr_ring_tb;
            pkt.data[SectorBits-1:0] == rsp_sb[uid].pkt.data[SectorBits-1:0],
            pkt.data[LineBits-1:SectorBits] == rsp_sb[uid].pkt.data[LineBits-1:SectorBits]
            ));
-      $display("debug has_data %0d first %0d src %0d queue %0d got %h %h want %h %h",
-               pkt.hdr.has_data, pkt.hdr.first_sector, pkt.hdr.src, rsp_sb[uid].queue,
-               pkt.data[31:0], pkt.data[543:512], rsp_sb[uid].pkt.data[31:0],
-               rsp_sb[uid].pkt.data[543:512]);
     end
     if ((int'(rsp_sb[uid].pkt.hdr.dest) != dest) || (rsp_sb[uid].pkt.hdr.agent != agent)) begin
       fail($sformatf("slice %0d: response uid %0d reached the wrong agent", dest, uid));
@@ -757,6 +753,13 @@ module bhr_ring_tb;
       end
     end
 
+    // No local port accepts while the stop is in reset
+    always @(posedge clk) begin
+      if (!rst_n && (treq_ready || preq_ready || crsv_ready || hrsv_ready || evq_rsv_ready)) begin
+        fail($sformatf("slice %0d: a local port is ready in reset", s));
+      end
+    end
+
     // Every credit is home and nothing is owed once the ring is idle
     always @(posedge clk) begin
       if (final_check) begin
@@ -836,7 +839,12 @@ module bhr_ring_tb;
   always @(posedge clk) begin
     now <= now + 1;
     if (now > watchdog_cycles) begin
-      fail("watchdog expired");
+      fail($sformatf(
+           "watchdog expired with %0d requests, %0d responses, %0d persistent copies pending",
+           req_sb.size(),
+           rsp_sb.size(),
+           pers_pending()
+           ));
       $display("TEST FAILED");
       $finish;
     end
@@ -899,7 +907,7 @@ module bhr_ring_tb;
         stall_per_mille = 15;
       end
       "starve": begin
-        // Six streaming stops fill both rings next to slice 0
+        // Slices 5 to 7 stream broadcasts that fill the clockwise slot from slice 0 to slice 1
         starve_mode = 1'b1;
         treq_pct = 100;
         preq_pct = 0;
@@ -907,13 +915,15 @@ module bhr_ring_tb;
         hrsv_pct = 0;
         evq_pct = 0;
         ready_pct = 100;
-        treq_on = 8'b1110_1110;
+        treq_on = 8'b1110_0000;
         preq_on = '0;
         rsp_on = 8'b1110_0000;
         rsp_dests = 8'b0000_1110;
         broadcast_only = 1'b1;
       end
       "memready": begin
+      end
+      "reset": begin
       end
       default: begin
         fail($sformatf("unknown test %s", test_name));
@@ -934,6 +944,26 @@ module bhr_ring_tb;
       repeat (traffic_cycles / 2) @(posedge clk);
       mem_ready <= '1;
       $display("cycle %0d: memory ready everywhere", now);
+      repeat (traffic_cycles / 2) @(posedge clk);
+    end else if (test_name == "reset") begin
+      mem_ready <= '1;
+      traffic   <= 1'b1;
+      $display("cycle %0d: traffic on", now);
+      repeat (traffic_cycles / 2) @(posedge clk);
+
+      // Reset every stop in mid-traffic and forget what was in flight
+      rst_n <= 1'b0;
+      @(posedge clk);
+      $display("cycle %0d: reset in traffic, dropping %0d requests and %0d responses in flight",
+               now, req_sb.size(), rsp_sb.size());
+      req_sb.delete();
+      rsp_sb.delete();
+      foreach (pers_order[index]) pers_order[index].delete();
+      foreach (rsp_order[index]) rsp_order[index].delete();
+      foreach (outstanding[index]) outstanding[index] = 0;
+      repeat (4) @(posedge clk);
+      rst_n <= 1'b1;
+      $display("cycle %0d: reset released, traffic continues", now);
       repeat (traffic_cycles / 2) @(posedge clk);
     end else begin
       mem_ready <= '1;

@@ -388,7 +388,6 @@ module bhr_pipe_decide
                 wfree_o = wcb_entry;
                 tag_we_o = 1'b1;
                 tag_o.dirty = 1'b1;
-                state_o = 1'b1;
                 plru_o = 1'b1;
               end
             end
@@ -403,7 +402,6 @@ module bhr_pipe_decide
                 wfree_o = 1'b1;
                 tag_we_o = 1'b1;
                 tag_o.dirty = 1'b1;
-                state_o = 1'b1;
               end
             end
             default: begin
@@ -517,7 +515,7 @@ module bhr_pipe_decide
               mneed_o = !is_load && (view_i.need == NEED_READ);
             end
           end else if (is_store) begin
-            if (hold_mode && needs_ack && !rslot_i) begin
+            if (needs_ack && !rslot_i) begin
               stay_o = 1'b1;
             end else if (wcb_entry && !(wlkp_ack_full_i && (tgt_i.scope == SCOPE_DEVICE))) begin
               wmerge_o = 1'b1;
@@ -552,7 +550,6 @@ module bhr_pipe_decide
               wfree_o = wcb_entry;
               tag_we_o = 1'b1;
               tag_o.dirty = 1'b1;
-              state_o = mshr;
             end
           end else if (hold_mode) begin
             stay_o = 1'b1;

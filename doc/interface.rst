@@ -1,0 +1,363 @@
+Bharuch-L2 slice interface
+==========================
+
+A device is built from eight ``bhr_l2_slice`` instances, two per compute chiplet. Each slice
+caches 512 KiB in 16 ways of 128-byte lines, answers its chiplet's crossbar on a 64-byte port,
+talks to the other slices over two counter-rotating rings and reaches its chiplet's HBM
+controller through an AXI4 master. Coherence between slices uses token counting with
+persistent requests, described in the token protocol specification. This page
+gives what you see at the ports and registers. Types and widths come from the package
+``bhr_pkg``.
+
+Parameters and build sizes
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Default
+     - Meaning
+   * - ``ATOMICS_EN``
+     - 1
+     - Far atomics are built. With 0 every atomic is answered as malformed.
+   * - ``PREDICTOR_EN``
+     - 1
+     - The destination-set predictor is built. With 0 every transient request is a broadcast.
+
+The size is chosen at compile time with a define, so that one configuration serves lint,
+simulation, synthesis and layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Define
+     - Slices
+     - Tokens per line (T)
+     - Capacity
+     - Ways
+     - MSHRs
+   * - none
+     - 8
+     - 8
+     - 512 KiB
+     - 16
+     - 64
+   * - ``BHR_CFG_SMALL``
+     - 8
+     - 8
+     - 64 KiB
+     - 4
+     - 64
+   * - ``BHR_CFG_FORMAL``
+     - 3
+     - 3
+     - 2 lines
+     - 2
+     - 2
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - ``clk_i``
+     - in
+     - logic
+     - Clock, 384 MHz in the reference flow.
+   * - ``rst_ni``
+     - in
+     - logic
+     - Active-low asynchronous reset.
+   * - ``slice_id_i``
+     - in
+     - ``slice_id_t``
+     - Static slice number, 0 to 7. Chiplet c holds slices 2c and 2c+1.
+   * - ``mem_ready_i``
+     - in
+     - logic
+     - Device-wide ready, see Reset.
+   * - ``xbar_req_valid_i``, ``xbar_req_ready_o``, ``xbar_req_i``
+     - in, out, in
+     - ``xbar_req_t``
+     - Crossbar request.
+   * - ``xbar_rsp_valid_o``, ``xbar_rsp_ready_i``, ``xbar_rsp_o``
+     - out, in, out
+     - ``xbar_rsp_t``
+     - Crossbar response.
+   * - ``ring_cw_req_i/o``, ``ring_cw_rsp_i/o``, ``ring_cw_crd_i/o``
+     - in/out
+     - ``ring_req_t``, ``ring_rsp_t``, ``ring_crd_t``
+     - Clockwise ring, one slot per class.
+   * - ``ring_ccw_req_i/o``, ``ring_ccw_rsp_i/o``, ``ring_ccw_crd_i/o``
+     - in/out
+     - as above
+     - Counter-clockwise ring.
+   * - ``axi_aw*``, ``axi_w*``, ``axi_b*``, ``axi_ar*``, ``axi_r*``
+     - AXI4 master
+     - 512-bit data, 6-bit id, 48-bit address
+     - Memory port with ``axi_awuser_o`` and ``axi_ruser_i`` of type ``axi_user_t``.
+   * - ``apb_*``
+     - APB slave
+     - 12-bit address, 32-bit data
+     - Registers.
+   * - ``irq_o``
+     - out
+     - logic
+     - Level interrupt, ``|(IRQ_STATUS & IRQ_ENABLE)``.
+
+Crossbar port
+-------------
+
+Each request moves one 64-byte sector. The request and response channels use valid and ready,
+and a payload is held stable while valid is asserted and ready is low. Every accepted request
+gets exactly one response, matched by ``id``. Responses to different lines can return in any
+order.
+
+.. list-table:: ``xbar_req_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``op``
+     - ``OP_LOAD``, ``OP_STORE``, ``OP_ATOMIC``, ``OP_RELEASE`` or ``OP_ACQUIRE``
+   * - ``scope``
+     - ``SCOPE_WORKGROUP``, ``SCOPE_CHIPLET`` or ``SCOPE_DEVICE``
+   * - ``addr``
+     - Byte address. Bits 5:0 are ignored except by atomics.
+   * - ``mask``
+     - Byte enables of a store
+   * - ``data``
+     - Store data, or the atomic operand at the operand's byte lanes
+   * - ``id``
+     - Returned in the response
+   * - ``amo_op``, ``amo_size``
+     - Atomic operation and size (4 or 8 bytes)
+
+.. list-table:: ``xbar_rsp_t``
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``id``, ``op``
+     - Copied from the request
+   * - ``error``
+     - The request was malformed, or its line could not be read from memory
+   * - ``data``
+     - Load data (the whole sector), or the old value of an atomic at the operand's lanes with
+       every other lane zero. Zero for other operations.
+
+Operations
+~~~~~~~~~~
+
+A load returns the sector that holds ``addr``. A store writes the bytes of ``data`` selected
+by ``mask`` into that sector. Workgroup scope is treated as chiplet scope, because the L2 is
+the chiplet's coherence point.
+
+A store at workgroup or chiplet scope is acknowledged when it has merged into the
+write-combining buffer. From then on every load of the same chiplet sees it. A device-scope
+store is acknowledged when its buffer entry has drained into the cache while the slice held all
+tokens of the line, so it is then visible to every slice.
+
+An atomic is performed at device scope with write permission and returns the old value. The
+operand offset is ``addr[5:0]`` and must be aligned to ``amo_size``. The operand sits at the
+byte lanes of that offset. For ``AMO_CAS`` the swap value sits at the operand's lanes and the
+compare value at the same lanes of the other half of the sector (offset XOR 32). The supported
+operations are add, and, or, xor, signed and unsigned minimum and maximum, swap and compare and
+swap.
+
+An acquire, and a release at workgroup or chiplet scope, are answered within 4 cycles of
+acceptance. A device-scope release is answered once every store that this slice accepted before
+the release is visible device-wide. This covers stores still in the input queue, in the
+pipeline, parked behind a miss or buffered. With no such store, the release is answered within
+4 cycles. The release returns ``error`` if a store it waited for was discarded after a memory
+read error.
+
+A request is malformed when ``op`` is not one of the five operations, ``scope`` is 3, an atomic
+is misaligned, or an atomic arrives while atomics are not built or disabled in ``CTRL``. It gets
+an error response and has no other effect.
+
+Routing rules for the crossbar
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The crossbar must follow two rules, because the protocol relies on them.
+
+1. A request for line L from chiplet c goes to slice 2c + (``home_slice(L)`` & 1), the function
+   ``cache_slice`` in the package. A line is then held by at most one slice per chiplet, and
+   that slice's write-combining buffer sees every store of the chiplet to it.
+2. Every release goes to both slices of the chiplet, and the release completes at the SM when
+   both slices have answered.
+
+Ordering at one address
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Requests to the same line are performed in the order the slice accepts them. A load sees every
+store to its line accepted before it and no store accepted after it. Requests to different
+lines are performed in any order, apart from what a device-scope release promises.
+
+.. list-table:: Requests meeting on one line
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Load after a store, both accepted by this slice
+     - The load returns the store's bytes, forwarded from the write-combining buffer if the
+       store has not drained.
+   * - Load while a miss for the line is outstanding
+     - The load joins the miss and is answered when the line arrives, in acceptance order with
+       the other loads that joined it.
+   * - Store or atomic while a miss for the line is outstanding
+     - It waits behind the miss and is performed after the loads accepted before it.
+   * - Two stores to the same bytes
+     - The later store's bytes win.
+   * - Loads from two chiplets while a third writes
+     - Each load returns a value allowed by the scoped memory model (the testbench's
+       reference model gives the rule).
+
+A slice accepts at most 8 loads waiting on one missing line and 4 further requests parked
+behind them. Beyond that the port holds ``xbar_req_ready_o`` low until one is served, so no
+request waits for more than two rounds of the line's hand-off.
+
+Rings
+-----
+
+Slice s drives ``ring_cw_*_o`` into slice (s+1) mod 8 and ``ring_ccw_*_o`` into slice
+(s-1) mod 8. Each class is a bufferless slot that moves one stop per cycle, and the whole
+struct is passed on every cycle, including its ``valid`` bit, the slot reservation ``rsv``
+and, on the response class, ``pair_head``. A die-to-die link sits between slice 2c+1 and slice
+2c+2 on both rings and must carry the structs unchanged. The total latency around each ring
+in cycles must be even, because response slots are used in pairs. The message formats are
+given in the protocol specification.
+
+Memory port
+-----------
+
+The home agent reads and writes whole lines at the line's byte address (line number shifted
+left by 7). A read is a burst of two 64-byte beats (``arlen`` 1, ``arsize`` 6, INCR). A
+write-back is a burst of two beats with every strobe set. A token-only return is one beat
+(``awlen`` 0) with every strobe low. Several reads and writes can be outstanding.
+
+The HBM controller must keep per-line metadata (a token count from 0 to T and an owner bit)
+under the following contract.
+
+.. list-table:: Memory contract
+   :header-rows: 1
+
+   * - Event
+     - Controller action
+   * - Read, OKAY response
+     - Returns the data and, on ``ruser`` of every beat, the metadata. Sets the metadata to
+       zero (a take).
+   * - Read, SLVERR or DECERR response
+     - Leaves the metadata unchanged and returns ``ruser`` zero.
+   * - Write, any response
+     - Adds ``awuser`` count and owner to the metadata, even when the response is an error,
+       and writes the data under ``wstrb``.
+   * - Reset
+     - Drops every outstanding transaction and sets every line's metadata to all T tokens
+       with the owner bit, then reports ready.
+
+Memory's data is current whenever memory holds the owner token. The slice never issues a take
+of a line while an earlier write to that line is outstanding.
+
+Reset
+-----
+
+All slices of a device must be reset together, because a slice reset alone would lose the
+tokens it holds. ``mem_ready_i`` is device-wide. The system asserts it only when every memory
+controller has finished its reset and every slice is out of reset. While ``rst_ni`` is low or
+``mem_ready_i`` is low, no port accepts a transfer, no AXI request is issued and the slice
+injects nothing onto the rings. The ring stops still pass flits on and the persistent table
+still accepts activation messages from the moment reset is released. After reset every queue
+is empty and the cache holds no tokens. The first request can be accepted in the first cycle
+in which ``mem_ready_i`` is high.
+
+Registers
+---------
+
+The registers are 32 bits wide at byte offsets on the APB port. ``apb_pready_o`` is always
+high. An access to an unmapped offset returns ``apb_pslverr_o`` and reads zero. The C header
+``sw/bhr_l2_regs.h`` gives the same map.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x42480103
+     - [31:16] 0x4248, [15:8] version 1, [0] atomics built, [1] predictor built
+   * - 0x004
+     - ``CONFIG``
+     - RO
+     - build
+     - [7:0] slice id, [15:8] ways, [23:16] tokens per line, [31:24] log2 of the set count
+   * - 0x008
+     - ``CTRL``
+     - RW
+     - 0x3
+     - [0] atomics enable, [1] predictor enable. A bit reads 0 when its option is not built.
+   * - 0x00C
+     - ``TIMEOUT``
+     - RW
+     - 96
+     - [11:0] transient request timeout in cycles
+   * - 0x010
+     - ``BACKOFF``
+     - RW
+     - 0x1F
+     - [4:0] mask applied to the random backoff
+   * - 0x014
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] memory ready, [1] protocol error (sticky), [15:8] busy MSHRs, [23:16] valid
+       write-combining entries
+   * - 0x018
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - [0] AXI read error, [1] AXI write error, [2] protocol error, [3] buffered stores lost
+   * - 0x01C
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x020
+     - ``ERR_INFO``
+     - RO, W1C on [31]
+     - 0
+     - [31] valid, [2:0] kind of the first error logged since the last clear
+   * - 0x024
+     - ``ERR_ADDR_LO``
+     - RO
+     - 0
+     - Byte address bits [31:0] of that error's line
+   * - 0x028
+     - ``ERR_ADDR_HI``
+     - RO
+     - 0
+     - [15:0] byte address bits [47:32]
+
+Error kinds are 1 for an AXI read error, 2 for an AXI write error, 3 for a token count above T,
+4 for a second owner token and 5 for buffered stores lost after a read error.
+
+Errors
+------
+
+An AXI read error on a line reaches every request waiting for that line as an error response.
+Tokens already held for the line stay. The line's buffered stores are discarded, their
+device-scope acknowledgements carry ``error``, and a device release that waited for them
+completes with ``error``. An AXI write error is logged and its tokens count as returned. Both
+are logged with their address and raise ``IRQ_STATUS``. A token count above T or a second
+owner sets the sticky protocol error.

@@ -551,7 +551,7 @@ module bhr_ring_tb;
     // Take the first due entry of the wanted kind
     function automatic logic take_due(ref pending_t queue[$], input logic cancel,
                                       output pending_t entry);
-      foreach (queue[index]) begin
+      for (int index = 0; index < queue.size(); index++) begin
         if ((queue[index].due <= now) && (queue[index].cancel == cancel)) begin
           entry = queue[index];
           queue.delete(index);

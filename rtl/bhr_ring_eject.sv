@@ -40,7 +40,7 @@ module bhr_ring_eject
   assign ring_flit[0]  = cw_flit_i;
   assign ring_flit[1]  = ccw_flit_i;
 
-  // Ring queues: the head carries the first sector's half, the tail the other
+  // Fill ring queues one half per flit
   for (genvar path = 0; path < 2; path++) begin : g_ring
     localparam int unsigned Depth = (path == 0) ? CwDepth : CcwDepth;
     logic         [                1:0] half_we;

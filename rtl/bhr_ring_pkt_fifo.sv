@@ -11,7 +11,7 @@ module bhr_ring_pkt_fifo
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
-  // Write into the open entry: header and either half, then commit
+  // Write the open entry, then commit it
   input  logic                      hdr_we_i,
   input  rsp_hdr_t                  hdr_i,
   input  logic         [       1:0] half_we_i,
@@ -47,7 +47,7 @@ module bhr_ring_pkt_fifo
     count_d = count_q + CountW'(commit_i) - CountW'(pop_i);
   end
 
-  // Read the next head ahead; only committed entries are read, so never the open one
+  // Read the next head ahead. Only committed entries are read, never the open one.
   assign head_ready = pop_i ? (count_q > CountW'(1)) : (count_q != '0);
   assign loaded_d   = head_ready;
 

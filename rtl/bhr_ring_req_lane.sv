@@ -18,7 +18,7 @@ module bhr_ring_req_lane
   output logic          arrive_persistent_o,
   output ring_req_msg_t arrive_msg_o,
   input  logic          eject_i,
-  // Local sources: transient and persistent, already masked for this ring
+  // Local sources, already masked for this ring
   input  logic          tsrc_valid_i,
   input  ring_req_msg_t tsrc_i,
   output logic          tsrc_pop_o,
@@ -46,7 +46,7 @@ module bhr_ring_req_lane
   assign self_bit = slice_mask_t'(1) << slice_id_i;
   assign persistent = (slot_i.msg.kind == REQ_PACT) || (slot_i.msg.kind == REQ_PDEACT);
 
-  // Deliver to this stop; persistent flits always sink
+  // Deliver to this stop, where persistent flits always sink
   assign arrive_o = slot_i.valid && ((slot_i.msg.dest & self_bit) != '0);
   assign arrive_persistent_o = arrive_o && persistent;
   assign arrive_msg_o = slot_i.msg;
@@ -73,7 +73,7 @@ module bhr_ring_req_lane
     .rsv_o     (rsv_next)
   );
 
-  // Alternate between sources; persistent messages first in a reserved slot
+  // Alternate sources, persistent first in a reserved slot
   assign inject = allow && need;
 
   always_comb begin

@@ -88,14 +88,20 @@ module bhr_ring_stop
   output rsp_pkt_t hrsp_o
 );
 
-  // A local source waits this many cycles before it reserves a slot. The worst-case wait to
-  // inject on one ring and class is then WaitBound + (NumSlices - 1) + R cycles, where R is the
-  // ring latency (36 in the eight-slice system, so 51 cycles), provided the flit already in the
-  // reserved slot sinks on its pass. Every further pass that flit makes adds R.
+  // A lane that has waited WaitBound cycles reserves the next passing slot whose reservation is
+  // free. Every other stop holds at most one reservation per lane, and its reserved slots pass here
+  // at least a ring latency R apart, so a free one comes within NumSlices - 1 cycles. The reserved
+  // slot is back after R cycles. The worst-case wait to inject on one ring and class is therefore
+  // WaitBound + (NumSlices - 1) + R, which is 8 + 7 + 36 = 51 cycles in the eight-slice system.
+  // This holds when the flit already in the reserved slot sinks on that pass. Reserved flits eject
+  // ahead of others, so it fails only on a destination queue that is not ready, or on a second
+  // reserved flit wanting the same queue in the same cycle, and each such miss adds R.
   localparam int unsigned WaitBound = 8;
 
   // Queue sizes
   localparam int unsigned PartEntries = 2;
+  // Each slice has one persistent request at a time, so bursts of persistent messages are short.
+  // The queue drains one message a cycle and asserts on overflow.
   localparam int unsigned PmsgEntries = 2 * NumSlices;
   localparam int unsigned ReplyEntries = 8;
   localparam int unsigned HomeReplyEntries = 4;
@@ -140,9 +146,7 @@ module bhr_ring_stop
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Request class
-  // ---------------------------------------------------------------------------------------------
 
   ring_req_msg_t                  treq_cw;
   ring_req_msg_t                  treq_ccw;
@@ -174,7 +178,7 @@ module bhr_ring_stop
   logic          [PartCountW-1:0] pcw_count;
   logic          [PartCountW-1:0] pccw_count;
 
-  // Split each message by ring; the local part never enters a ring
+  // Split each message by ring
   always_comb begin
     treq_cw = treq_i;
     treq_cw.dest = treq_i.dest & cw_route;
@@ -318,7 +322,7 @@ module bhr_ring_stop
     .psrc_pop_o         (pccw_pop)
   );
 
-  // Transient delivery: clockwise, counter-clockwise and local candidates
+  // Deliver transient requests from both rings and the local queue
   localparam int unsigned Candidates = 3;
 
   logic          [Candidates-1:0] cand_valid;
@@ -365,7 +369,8 @@ module bhr_ring_stop
     end
   end
 
-  // Grant in that order; a flit that needs a busy or full queue keeps its bit
+  // Grant in that order. A flit that needs a busy or full queue keeps its bit and goes
+  // round.
   always_comb begin
     logic snoop_used;
     logic home_used;
@@ -414,7 +419,7 @@ module bhr_ring_stop
     end
   end
 
-  // Persistent messages: both rings and the local part, kept in arrival order
+  // Queue persistent messages in arrival order
   logic          [           2:0] pmsg_push;
   ring_req_msg_t [           2:0] pmsg_data;
   // The count is only watched by the queue's own checks
@@ -440,9 +445,7 @@ module bhr_ring_stop
     .count_o(pmsg_count)
   );
 
-  // ---------------------------------------------------------------------------------------------
   // Response class
-  // ---------------------------------------------------------------------------------------------
 
   logic     [Sources-1:0] src_valid;
   rsp_pkt_t               src_pkt         [Sources];
@@ -634,7 +637,7 @@ module bhr_ring_stop
     .pkt_o        (hrsp_o)
   );
 
-  // Credits: taken by reservations and evictions, returned when an agent pops
+  // Take credits for reservations and evictions, return them on pops
   logic      [1:0] popped;
   slice_id_t       popped_src[2];
 

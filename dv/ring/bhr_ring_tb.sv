@@ -803,13 +803,17 @@ module bhr_ring_tb;
   int unsigned       rsp_max_wait;
   int unsigned       rsp_count;
   int unsigned       reservations;
+  int unsigned       rsp_reservations;
 
   // Measured from acceptance to the flit on the output register, less the fixed queue latency
   always @(posedge clk) begin
     if (rst_n && starve_mode) begin
-      if (g_slice[0].u_stop.u_req_cw.u_rsv.reserve || g_slice[0].u_stop.u_req_ccw.u_rsv.reserve
-          || g_slice[0].u_stop.u_rsp_cw.u_rsv.reserve) begin
+      if (g_slice[0].u_stop.u_req_cw.u_rsv.reserve
+          || g_slice[0].u_stop.u_req_ccw.u_rsv.reserve) begin
         reservations++;
+      end
+      if (g_slice[0].u_stop.u_rsp_cw.u_rsv.reserve) begin
+        rsp_reservations++;
       end
       if (cw_req_out[0].valid && (cw_req_out[0].msg.kind == REQ_PACT)
           && (cw_req_out[0].msg.line == starve_line) && !starve_seen[0]) begin
@@ -875,6 +879,7 @@ module bhr_ring_tb;
     rsp_max_wait = 0;
     rsp_count = 0;
     reservations = 0;
+    rsp_reservations = 0;
     starve_seen = '1;
     rsp_waiting = 1'b0;
     traffic = 1'b0;
@@ -993,8 +998,9 @@ module bhr_ring_tb;
     if (test_name == "starve") begin
       $display("slice 0: %0d persistent messages, worst injection wait %0d cycles (bound %0d)",
                starve_count, starve_max_wait, WaitBound + (N - 1) + ring_latency());
-      $display("slice 0: %0d responses, worst injection wait %0d cycles, %0d reservations made",
-               rsp_count, rsp_max_wait, reservations);
+      $display("slice 0: %0d request reservations, %0d response reservations", reservations,
+               rsp_reservations);
+      $display("slice 0: %0d responses, worst injection wait %0d cycles", rsp_count, rsp_max_wait);
       if (starve_count < 10) fail("too few persistent messages measured");
       if (rsp_count < 10) fail("too few responses measured");
       if (reservations == 0) fail("slice 0 never had to reserve a slot");

@@ -927,6 +927,12 @@ module bhr_pipe
   `BHR_ASSERT_HANDSHAKE(rsp_in_stable, rsp_valid_i, rsp_ready_o, rsp_i, clk_i, rst_ni)
   `BHR_ASSERT_HANDSHAKE(xreq_in_stable, xreq_valid_i, xreq_ready_o, xreq_i, clk_i, rst_ni)
   `BHR_ASSERT(rslot_used_once, !prsp_valid_o || (p4_q.valid && p4_q.rslot), clk_i, rst_ni)
+  `BHR_ASSERT(rslot_settled, !(p4_q.valid && p4_q.rslot) || (prsp_valid_o ^ rslot_cancel_o), clk_i,
+              rst_ni)
+  `BHR_ASSERT(crsv_settled, !(p4_q.valid && p4_q.crsv) || (cpush_valid_o ^ crsv_cancel_o), clk_i,
+              rst_ni)
+  `BHR_ASSERT(evq_settled, !(p4_q.valid && p4_q.evq) || (evq_push_valid_o ^ evq_cancel_o), clk_i,
+              rst_ni)
   `BHR_ASSERT(crsv_used_once, !cpush_valid_o || p4_q.crsv, clk_i, rst_ni)
   `BHR_ASSERT(evq_used_once, !evq_push_valid_o || p4_q.evq, clk_i, rst_ni)
   `BHR_ASSERT(rslot_reserved_when_free, !rslot_rsv_o || rslot_avail_i, clk_i, rst_ni)

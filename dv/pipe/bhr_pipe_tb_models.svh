@@ -178,6 +178,7 @@
   logic n_xreq_hs;
   logic n_crsv_hs;
   logic n_evq_rsv;
+  mshr_idx_t mmemerr_idx_q;
 
   always @(negedge clk) begin
     n_rsp_hs = rsp_valid && rsp_ready;
@@ -189,6 +190,7 @@
     n_xreq_hs = xreq_valid && xreq_ready;
     n_crsv_hs = crsv_valid && crsv_ready;
     n_evq_rsv = evq_rsv_valid;
+    mmemerr_idx_q = mmemerr_idx;
     sample_outputs();
   end
 
@@ -393,14 +395,16 @@
     end
     p = pend[int'(r.id)];
     if (r.op != p.fe.req.op) fail($sformatf("id %0d answered as op %0d", r.id, r.op));
-    if (r.error) fail($sformatf("id %0d answered with an error", r.id));
+    if (r.error != error_ok.exists(int'(r.id))) begin
+      fail($sformatf("id %0d answered with error %0d", r.id, r.error));
+    end
     if (p.device_store != from_wcb) begin
       fail($sformatf("id %0d store ack from the wrong place (device %0d)", r.id, p.device_store));
     end
-    if ((p.fe.req.op != OP_STORE) && (r.data !== p.want)) begin
+    if ((p.fe.req.op != OP_STORE) && !r.error && (r.data !== p.want)) begin
       fail($sformatf("id %0d op %0d line %0d data mismatch", r.id, p.fe.req.op, p.lno));
     end
-    if ((p.fe.req.op == OP_STORE) && (r.data != '0)) fail("store ack carries data");
+    if ((p.fe.req.op == OP_STORE || r.error) && (r.data != '0)) fail("ack or error carries data");
     lat[int'(r.id)] = int'(now - p.born);
     pend.delete(int'(r.id));
     id_used[int'(r.id)] = 0;
@@ -555,7 +559,19 @@
       return;
     end
     if (chance(20)) send_kind(lno, RSP_MEMWAIT);
-    if (force_partial) begin
+    if (force_error) begin
+      rsp_pkt_t pkt;
+      pkt = '0;
+      pkt.hdr.kind = RSP_TOK;
+      pkt.hdr.dest = SelfId;
+      pkt.hdr.src = home_slice(lines[lno]);
+      pkt.hdr.line = lines[lno];
+      pkt.hdr.memory = 1'b1;
+      pkt.hdr.error = 1'b1;
+      rq.push_back(pkt);
+      rq_at.push_back(now + 1);
+      return;
+    end else if (force_partial) begin
       count = 1;
     end else if (m_need[idx] == NEED_WRITE || force_all || chance(40)) begin
       count = out_tok[lno];
@@ -585,6 +601,10 @@
       fail("owner token leaves without data");
     end
     if (pkt.hdr.dirty && !pkt.hdr.owner) fail("dirty flag without the owner");
+    if (home) begin
+      n_evict++;
+      if (pkt.hdr.has_data) n_writeback++;
+    end
     out_tok[lno] += int'(pkt.hdr.count);
     if (out_tok[lno] + in_flight_tok[lno] > Tokens) fail($sformatf("line %0d has more than T tokens", lno));
     if (pkt.hdr.owner) begin
@@ -613,6 +633,15 @@
   bit force_partial;
   bit force_all;
   bit traffic_on;
+  bit force_error;
+  bit error_ok[int];
+  bit m_err[NumMshrs];
+  int memerrs;
+  int n_evict;
+  int n_writeback;
+  int n_snoop_reply;
+  int n_pfwd_reply;
+  int discards;
   int hold_gap;
   longint hold_next_at;
   int drain_delay;
@@ -751,9 +780,12 @@
           fail("GETS reply breaks the transient policy");
         end
         if (s.cpush.hdr.first_sector != snp_pending[idx].sector) fail("reply not requested half first");
+        n_snoop_reply++;
       end else if (!(pfwd_at.size() > 0 && pfwd_at[pfwd_at.size()-1] == now - 4 &&
                      s.cpush.hdr.dest == slice_id_t'(5))) begin
         fail("cache reply that no snoop or forward asked for");
+      end else begin
+        n_pfwd_reply++;
       end
     end
     while (snp_pending_at.size() > 0 && snp_pending_at[0] <= now - 4) begin
@@ -793,6 +825,7 @@
         m_served[idx].push_back(0);
       end
       m_state[idx] = '0;
+      m_err[idx] = 0;
       m_phase[idx] = PhaseWait;
       m_passes[idx] = 0;
       m_retry_at[idx] = 0;
@@ -862,7 +895,20 @@
         end
       end
     end
-    if (s.mmemerr_valid) fail("unexpected memory error event");
+    if (s.mmemerr_valid) begin
+      idx = int'(s.mstate_idx);
+      if (!force_error || !m_valid[int'(mmemerr_idx_q)]) begin
+        fail("unexpected memory error event");
+      end else begin
+        idx = int'(mmemerr_idx_q);
+        m_err[idx] = 1;
+        memerrs++;
+        if (m_phase[idx] == PhaseWait) begin
+          m_phase[idx] = PhaseTargets;
+          m_passes[idx] = 0;
+        end
+      end
+    end
     if (s.pkick_valid && pers_on && s.pkick_line == lines[pers_lno]) begin
       fq.push_back('{line: lines[pers_lno], winner: slice_id_t'(5)});
     end
@@ -921,7 +967,23 @@
       w_valid[idx] = 0;
     end
     if (s.wwait_valid) w_wait_until[s.wwait_idx] = now + 100;
-    if (s.wdiscard_valid) fail("unexpected buffer discard");
+    if (s.wdiscard_valid) begin
+      idx = int'(s.wdiscard_idx);
+      if (!force_error || !w_valid[idx]) begin
+        fail("unexpected buffer discard");
+      end else begin
+        foreach (w_acks[idx][i]) begin
+          xbar_rsp_t ack;
+          ack = '0;
+          ack.id = xbar_id_t'(w_acks[idx][i]);
+          ack.op = OP_STORE;
+          ack.error = 1'b1;
+          fe_response(ack, 1'b1);
+        end
+        w_valid[idx] = 0;
+        discards++;
+      end
+    end
 
     // Duplicate tags and errors
     if (s.dtag_wr_valid) shadow[s.dtag_wr_set][s.dtag_wr_way] = s.dtag_wr;
@@ -1030,6 +1092,7 @@
     hold.line = m_line[idx];
     hold.way = m_way[idx];
     hold.slot = TargetIdxW'(slot);
+    hold.error = m_err[idx];
     if (kind == HOLD_TARGET) hold.target = m_tgt[idx][slot];
     hold_valid = 1;
     hold_shown = now;
@@ -1433,12 +1496,15 @@
       "dr5": test_dr5();
       "dr7": test_dr7();
       "hits": test_hits();
+      "err": test_err();
       default: test_random();
     endcase
 
     $display("requests %0d answered %0d merged stores %0d store_done %0d bypasses %0d escalations %0d hold drains %0d unserved hold passes %0d",
              issued, answered, merged_stores, store_dones, bypasses, escalations, hold_drains,
              hold_unserved);
+    $display("home-bound token messages %0d (write-backs %0d), snoop replies %0d, persistent forwards %0d",
+             n_evict, n_writeback, n_snoop_reply, n_pfwd_reply);
     if (store_dones != merged_stores) fail("store_done count differs from merged stores");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
@@ -1637,5 +1703,37 @@
     $display("read hits: latency %0d cycles from handshake to response, 16 hits in %0d cycles",
              lat[ids[0]], now - first_at);
     force_all = 0;
+    finish_directed();
+  endtask
+
+  // A memory read error ends the wait with error responses and discards buffered stores
+  task automatic test_err();
+    int id_store;
+    int id_load;
+    line_data_t kept_value;
+    quiet();
+    drain_delay = 5000;
+    deliver_min = 20;
+    deliver_max = 20;
+    force_error = 1;
+    kept_value = chiplet_val[5];
+    send_req(make_req(5, OP_STORE, SCOPE_DEVICE, 1'b0));
+    id_store = last_id();
+    wait_cycles(20);
+    send_req(make_req(5, OP_LOAD, SCOPE_CHIPLET, 1'b0));
+    id_load = last_id();
+    error_ok[id_store] = 1;
+    error_ok[id_load] = 1;
+    wait_answered(3000);
+    if (memerrs != 1) fail("memory error not reported to the MSHR");
+    if (discards != 1) fail("buffered stores of the failed line not discarded");
+    force_error = 0;
+    error_ok.delete();
+    // The discarded store never took effect
+    chiplet_val[5] = kept_value;
+    // The line works again afterwards
+    send_req(make_req(5, OP_LOAD, SCOPE_CHIPLET, 1'b1));
+    wait_answered(3000);
+    $display("read error: %0d MSHR error, %0d buffer discard, error responses seen", memerrs, discards);
     finish_directed();
   endtask

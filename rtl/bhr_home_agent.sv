@@ -313,6 +313,10 @@ module bhr_home_agent
 
   logic ra_valid_q;
   rsp_pkt_t ra_q;
+  logic ra_load;
+  line_t ra_match_line;
+  slice_mask_t ra_winners_d;
+  slice_mask_t ra_winners_q;
   slice_mask_t ra_winners;
   slice_id_t ra_winner;
   logic ra_has_winner;
@@ -320,16 +324,23 @@ module bhr_home_agent
   logic ra_advance;
   read_mask_t ra_read_match;
 
+  // Compare with the persistent entries one cycle ahead, and again every cycle the return
+  // waits, so that the match is never more than a cycle old. A take for an entry activated
+  // since then sees this return's filter clear.
+  assign ra_load = rsp_valid_i && rsp_ready_o;
+  assign ra_match_line = ra_load ? rsp_i.hdr.line : ra_q.hdr.line;
+
   always_comb begin
     for (int s = 0; s < NumSlices; s++) begin
-      ra_winners[s] = ph_active_q[s] && pt_entries_i[s].valid
-                      && (pt_entries_i[s].line == ra_q.hdr.line);
+      ra_winners_d[s] = ph_active_q[s] && pt_entries_i[s].valid
+                        && (pt_entries_i[s].line == ra_match_line);
     end
     for (int e = 0; e < ReadEntries; e++) begin
       ra_read_match[e] = ra_valid_q && rd_busy[e] && (rd_line_q[e] == ra_q.hdr.line);
     end
   end
 
+  assign ra_winners = ra_winners_q & ph_active_q;
   assign ra_winner = lowest_slice(ra_winners);
   assign ra_has_winner = (ra_winners != '0);
   // A clean owner token returned without data must pick up memory's data, so it goes
@@ -343,10 +354,12 @@ module bhr_home_agent
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ra_valid_q <= 1'b0;
-      ra_q       <= '0;
+      ra_valid_q   <= 1'b0;
+      ra_q         <= '0;
+      ra_winners_q <= '0;
     end else begin
-      if (rsp_valid_i && rsp_ready_o) begin
+      ra_winners_q <= ra_winners_d;
+      if (ra_load) begin
         ra_valid_q <= 1'b1;
         ra_q       <= rsp_i;
       end else if (ra_advance) begin
@@ -466,7 +479,8 @@ module bhr_home_agent
 
   assign r_idx = read_idx_t'(axi_rid_i);
   assign r_error = axi_rresp_i inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
-  assign axi_rready_o = mem_ready_i && (!rep_valid_q || rep_done);
+  // Ready only with the reply register empty, which keeps the push arbitration off the port
+  assign axi_rready_o = mem_ready_i && !rep_valid_q;
   assign r_fire = axi_rvalid_i && axi_rready_o;
 
   bhr_ram_1r1w #(

@@ -126,8 +126,8 @@ module bhr_amo_alu_tb;
             end
           end
         end
-        $display("%s size %0d: %0d vectors, %0d mismatches", amo_op_e'(kind).name(),
-                 32 << width, VectorsPerCase, case_errors);
+        $display("%s size %0d: %0d vectors, %0d mismatches", op.name(), 32 << width,
+                 VectorsPerCase, case_errors);
       end
     end
     if ((errors == 0) && (checked == 20 * VectorsPerCase)) begin

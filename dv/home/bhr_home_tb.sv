@@ -177,6 +177,7 @@ module bhr_home_tb;
   // Scoreboard state
 
   int unsigned errors = 0;
+  bit trace = 1'b0;
   string test_name;
   line_t lines[$];
 
@@ -284,6 +285,17 @@ module bhr_home_tb;
       end
 
       // Reservations, pushes and cancels
+      if (trace) begin
+        if (rsv_valid && rsv_ready) $display("[%0d] reserve toward %0d", cycle, rsv_dest);
+        if (rsv_cancel) $display("[%0d] cancel toward %0d", cycle, rsv_cancel_dest);
+        if (push_valid) begin
+          $display("[%0d] push %s to %0d line %h count %0d memory %0d", cycle,
+                   push.hdr.kind.name(), push.hdr.dest, push.hdr.line, push.hdr.count,
+                   push.hdr.memory);
+        end
+        if (pt_act_valid) $display("[%0d] activate %0d", cycle, pt_act_slice);
+        if (pt_deact_valid) $display("[%0d] deactivate %0d", cycle, pt_deact_slice);
+      end
       if (rsv_valid && rsv_ready) begin
         credits_next[rsv_dest]--;
         reserved[rsv_dest]++;
@@ -524,6 +536,7 @@ module bhr_home_tb;
     end
     tick();
     pt_act_valid <= 1'b0;
+    tick();
   endtask
 
   task automatic pdeact(slice_id_t slice);
@@ -532,6 +545,7 @@ module bhr_home_tb;
     pt_deact_slice <= slice;
     tick();
     pt_deact_valid <= 1'b0;
+    tick();
   endtask
 
   // Wait for a push matching dest, line and kind, seen after log position start
@@ -975,10 +989,12 @@ module bhr_home_tb;
     pdeact(4);
   endtask
 
+  // Persistent requests of the random test
+  slice_id_t active_line_slice[line_t];
+  int unsigned active_until[NumSlices];
+  bit active[NumSlices];
+
   task automatic test_random(int unsigned cycles);
-    slice_id_t active_line_slice[line_t];
-    int unsigned active_until[NumSlices];
-    bit active[NumSlices];
     u_mem.stall_percent = 20;
     u_mem.read_error_percent = 3;
     u_mem.write_error_percent = 3;
@@ -1084,6 +1100,7 @@ module bhr_home_tb;
     if (!$value$plusargs("CYCLES=%d", random_cycles)) begin
       random_cycles = 20000;
     end
+    trace = $test$plusargs("TRACE");
     build_lines();
     cycle = 0;
     rst_ni = 1'b0;

@@ -278,7 +278,7 @@ module bhr_home_tb_mem
         write.beats = int'(awlen_i) + 1;
         write.received = 0;
         write.user = awuser_i;
-        write.data = get_data(write.line);
+        write.data = '0;
         write.strobes = '0;
         writes.push_back(write);
         writes_open[write.line] = open_writes(write.line) + 1;
@@ -318,7 +318,17 @@ module bhr_home_tb_mem
             current.count = current.count + writes[0].user.count;
             current.owner = current.owner | writes[0].user.owner;
             meta[writes[0].line] = current;
-            contents[writes[0].line] = writes[0].data;
+            // Merge the strobed bytes into the contents as they are now
+            begin
+              line_data_t merged;
+              merged = get_data(writes[0].line);
+              for (int byte_index = 0; byte_index < LineBytes; byte_index++) begin
+                if (writes[0].strobes[byte_index]) begin
+                  merged[byte_index*8+:8] = writes[0].data[byte_index*8+:8];
+                end
+              end
+              contents[writes[0].line] = merged;
+            end
             response.id = writes[0].id;
             response.line = writes[0].line;
             response.due = now + Latency;

@@ -557,7 +557,9 @@ module bhr_pipe_decide
             malloc_o = 1'b1;
             malloc_need_o = is_load ? NEED_READ : NEED_WRITE;
             malloc_target_o = 1'b1;
-            malloc_escalate_o = replay_i;
+            // A replay that still finds tokens of its line was left behind by a retired MSHR, so
+            // it escalates. The front end does not say why a request parked.
+            malloc_escalate_o = replay_i && hit_any;
           end else begin
             park_o  = !replay_i;
             stay_o  = replay_i;

@@ -641,6 +641,7 @@
   int n_writeback;
   int n_snoop_reply;
   int n_pfwd_reply;
+  int n_pkick;
   int discards;
   int hold_gap;
   longint hold_next_at;
@@ -909,6 +910,7 @@
         end
       end
     end
+    if (s.pkick_valid) n_pkick++;
     if (s.pkick_valid && pers_on && s.pkick_line == lines[pers_lno]) begin
       fq.push_back('{line: lines[pers_lno], winner: slice_id_t'(5)});
     end
@@ -1497,6 +1499,7 @@
       "dr7": test_dr7();
       "hits": test_hits();
       "err": test_err();
+      "pers": test_pers();
       default: test_random();
     endcase
 
@@ -1735,5 +1738,62 @@
     send_req(make_req(5, OP_LOAD, SCOPE_CHIPLET, 1'b1));
     wait_answered(3000);
     $display("read error: %0d MSHR error, %0d buffer discard, error responses seen", memerrs, discards);
+    finish_directed();
+  endtask
+
+  task automatic start_persistent(int lno);
+    pers_on = 1;
+    pers_lno = lno;
+    pers_end = now + 100000;
+    pt_entries[5] = '{valid: 1'b1, line: lines[lno], marked: 1'b0};
+    fq.push_back('{line: lines[lno], winner: slice_id_t'(5)});
+  endtask
+
+  task automatic stop_persistent();
+    pers_on = 0;
+    pt_entries[5] = '0;
+  endtask
+
+  // Persistent forwards send every token to the winner, except during the slice's own hold
+  task automatic test_pers();
+    int idx;
+    int waited;
+    int replies;
+    quiet();
+    force_all = 1;
+    deliver_min = 10;
+    deliver_max = 10;
+    send_req(make_req(6, OP_LOAD, SCOPE_CHIPLET, 1'b0));
+    wait_answered(2000);
+    wait_cycles(10);
+    if (out_tok[6] != 0) fail("line not held with every token");
+    start_persistent(6);
+    wait_cycles(40);
+    if (out_tok[6] != Tokens || !out_own[6]) fail("forward did not send every token to the winner");
+    if (n_pfwd_reply == 0) fail("no persistent forward seen");
+    stop_persistent();
+
+    // Forward during the hold is put off with a kick
+    hold_gap = 40;
+    send_req(make_req(6, OP_LOAD, SCOPE_CHIPLET, 1'b0));
+    send_req(make_req(6, OP_LOAD, SCOPE_CHIPLET, 1'b1));
+    waited = 0;
+    do begin
+      @(posedge clk);
+      idx = mshr_find(lines[6]);
+      waited++;
+    end while ((idx < 0 || m_phase[idx] == PhaseWait) && waited < 2000);
+    replies = n_pfwd_reply;
+    start_persistent(6);
+    wait_cycles(20);
+    if (n_pfwd_reply != replies) fail("tokens forwarded during the slice's own hold");
+    if (n_pkick == 0) fail("forward during the hold did not kick the table");
+    hold_gap = 0;
+    wait_answered(2000);
+    wait_cycles(60);
+    if (out_tok[6] != Tokens) fail("tokens not forwarded after the hold");
+    stop_persistent();
+    $display("persistent: %0d forwards, %0d kicks", n_pfwd_reply, n_pkick);
+    force_all = 0;
     finish_directed();
   endtask

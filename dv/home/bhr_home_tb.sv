@@ -277,7 +277,11 @@ module bhr_home_tb;
     int credits_next[NumSlices];
     cycle++;
     credits_next = credits_free_q;
-    if (rst_ni) begin
+    if (!rst_ni) begin
+      for (int s = 0; s < NumSlices; s++) begin
+        credits_next[s] = CreditsPerSource;
+      end
+    end else begin
       // Nothing moves before memory is ready
       if (!mem_ready && (req_ready || rsp_ready || rsv_valid || push_valid || axi_arvalid
                          || axi_awvalid || axi_wvalid || axi_rready || axi_bready)) begin
@@ -995,14 +999,22 @@ module bhr_home_tb;
   bit active[NumSlices];
 
   task automatic test_random(int unsigned cycles);
+    $display("random: %0d cycles of mixed traffic", cycles);
+    random_traffic(cycles);
+    $display("random: %0d requests, %0d returns, %0d memory TOKs, %0d MEMDONEs, %0d forwards, %0d error TOKs",
+             reqs_accepted, rsps_accepted, memory_toks, memdones, forwards, error_toks);
+  endtask
+
+  // Requests, returns, writes and persistent requests at random, with backpressure and errors
+  task automatic random_traffic(int unsigned cycles);
     u_mem.stall_percent = 20;
     u_mem.read_error_percent = 3;
     u_mem.write_error_percent = 3;
     rsv_open_percent = 70;
-    $display("random: %0d cycles of mixed traffic", cycles);
     for (int s = 0; s < NumSlices; s++) begin
       active[s] = 1'b0;
     end
+    active_line_slice.delete();
     for (int unsigned c = 0; c < cycles; c++) begin
       int unsigned choice;
       slice_id_t slice;
@@ -1051,8 +1063,84 @@ module bhr_home_tb;
     u_mem.read_error_percent = 0;
     u_mem.write_error_percent = 0;
     rsv_open_percent = 100;
-    $display("random: %0d requests, %0d returns, %0d memory TOKs, %0d MEMDONEs, %0d forwards, %0d error TOKs",
-             reqs_accepted, rsps_accepted, memory_toks, memdones, forwards, error_toks);
+  endtask
+
+  // Reset in mid-traffic: every model starts again from memory's state
+  task automatic test_reset();
+    rsp_pkt_t packet;
+    int unsigned waited;
+    $display("reset: traffic before the reset");
+    random_traffic(3000);
+    send_req(REQ_GETX, lines[3], 4);
+    send_req(REQ_GETS, lines[4], 5);
+    tick(3);
+    random_traffic(40);
+    $display("reset: reset with %0d reads and %0d writes open at memory", u_mem.reads.size(),
+             u_mem.writes.size() + u_mem.responses.size());
+    @(negedge clk);
+    rst_ni = 1'b0;
+    mem_ready = 1'b0;
+    tick(1);
+    clear_models();
+    tick(4);
+    @(negedge clk);
+    rst_ni = 1'b1;
+
+    $display("reset: a request in the first cycle after reset waits for memory ready");
+    send_req(REQ_GETS, lines[0], 1, 1'b1);
+    tick(20);
+    if (reqs_accepted != 0) begin
+      fail("request accepted after reset before memory ready");
+    end
+    @(negedge clk);
+    mem_ready = 1'b1;
+    waited = 0;
+    while ((reqs_accepted == 0) && (waited < 3)) begin
+      tick();
+      waited++;
+    end
+    if (reqs_accepted == 0) begin
+      fail("request not accepted right after memory ready");
+    end
+    wait_push(1, lines[0], RSP_MEMWAIT, packet, 0);
+    wait_push(1, lines[0], RSP_TOK, packet, 0);
+    if ((packet.hdr.count != token_cnt_t'(Tokens)) || !packet.hdr.owner) begin
+      fail($sformatf("first take after reset gave count %0d owner %0d", packet.hdr.count,
+                     packet.hdr.owner));
+    end
+
+    $display("reset: traffic after the reset");
+    random_traffic(5000);
+  endtask
+
+  // Forget everything the reset dropped; data at memory becomes the current data
+  task automatic clear_models();
+    req_queue.delete();
+    rsp_queue.delete();
+    held.delete();
+    memwaits.delete();
+    push_log.delete();
+    rd_err_log.delete();
+    wr_err_log.delete();
+    credit_due.delete();
+    credit_dest.delete();
+    active_line_slice.delete();
+    foreach (lines[i]) begin
+      golden[lines[i]] = u_mem.get_data(lines[i]);
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      reserved[s] = 0;
+      rsv_blocked_q[s] <= 1'b0;
+      active[s] = 1'b0;
+    end
+    pt_entries <= '0;
+    pt_act_valid <= 1'b0;
+    pt_deact_valid <= 1'b0;
+    error_toks = 0;
+    reqs_accepted = 0;
+    rsps_accepted = 0;
+    u_mem.read_errors = 0;
+    u_mem.write_errors = 0;
   endtask
 
   //----------------------------------------------------------------------------------------------
@@ -1139,6 +1227,7 @@ module bhr_home_tb;
       "write_error": test_write_error();
       "persistent": test_persistent();
       "random": test_random(random_cycles);
+      "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

@@ -18,4 +18,4 @@ if [[ $mode == compile ]]; then
 fi
 
 # Compile and run with assertions on
-exec poppy sim -f "$filelist" --top "$top" --seed "$seed" "$@"
+exec poppy sim --threads 1 --build-threads 1 -f "$filelist" --top "$top" --seed "$seed" "$@"

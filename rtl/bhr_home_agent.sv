@@ -184,7 +184,6 @@ module bhr_home_agent
   logic ar_valid_q;
   read_idx_t ar_idx_q;
 
-  //--------------------------------------------------------------------------------------------
   // Lookup stages A (filter read), B (compare), C (decide)
 
   logic a_valid_q;
@@ -308,7 +307,6 @@ module bhr_home_agent
   assign c_idx = lowest_read(rd_free);
   assign c_dest = c_q.persistent ? lowest_slice(c_winners_q) : c_q.dest;
 
-  //--------------------------------------------------------------------------------------------
   // Return stage: forward to a persistent winner or queue the write
 
   logic ra_valid_q;
@@ -371,7 +369,6 @@ module bhr_home_agent
   assign filter_clear = ra_advance;
   assign filter_clear_line = ra_q.hdr.line;
 
-  //--------------------------------------------------------------------------------------------
   // Response credit reservations, for takes and for persistent forwards
 
   logic rs_valid_q;
@@ -425,7 +422,6 @@ module bhr_home_agent
   assign rsv_valid_o = rs_valid_q;
   assign rsv_dest_o  = rs_dest_q;
 
-  //--------------------------------------------------------------------------------------------
   // AR channel: a take waits for every earlier write to its line
 
   read_mask_t ar_ready_mask;
@@ -463,7 +459,6 @@ module bhr_home_agent
   assign axi_arsize_o = BurstSize64;
   assign axi_arburst_o = BurstIncr;
 
-  //--------------------------------------------------------------------------------------------
   // R channel: the first beat waits in RAM, the last one in the reply register
 
   logic r_fire;
@@ -546,7 +541,6 @@ module bhr_home_agent
   assign filter_set = rep_done && !rep_error_q && !rd_spoiled_q[rep_idx_q];
   assign filter_set_line = rd_line_q[rep_idx_q];
 
-  //--------------------------------------------------------------------------------------------
   // Push port: forwards first, then replies, then MEMWAIT
 
   read_mask_t memwait_want;
@@ -607,7 +601,6 @@ module bhr_home_agent
 
   assign rep_done = rep_valid_q && (rep_cancel || push_reply);
 
-  //--------------------------------------------------------------------------------------------
   // Take tracker updates
 
   write_mask_t c_wait;
@@ -693,7 +686,6 @@ module bhr_home_agent
     end
   end
 
-  //--------------------------------------------------------------------------------------------
   // Persistent entries of lines homed here
 
   slice_mask_t deact_now;
@@ -773,7 +765,6 @@ module bhr_home_agent
     end
   end
 
-  //--------------------------------------------------------------------------------------------
   // Write path
 
   bhr_home_write #(
@@ -822,7 +813,6 @@ module bhr_home_agent
     end
   end
 
-  //--------------------------------------------------------------------------------------------
   // Assertions
 
   // Handshakes

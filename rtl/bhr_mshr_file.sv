@@ -5,91 +5,731 @@
 module bhr_mshr_file
   import bhr_pkg::*;
 (
-  input  logic          clk_i,
-  input  logic          rst_ni,
-  input  slice_id_t     slice_id_i,
-  input  logic          mem_ready_i,
-  input  cfg_t          cfg_i,
+    input logic      clk_i,
+    // The assertions' disable iff reads the asynchronous reset as a synchronous signal
+    // verilator lint_off SYNCASYNCNET
+    input logic      rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input slice_id_t slice_id_i,
+    input logic      mem_ready_i,
+    // The file reads the timeout, backoff mask and nothing else of the configuration
+    // verilator lint_off UNUSEDSIGNAL
+    input cfg_t      cfg_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Lookup, line and set at P0, result at P2
-  input  logic          lkp_valid_i,
-  input  line_t         lkp_line_i,
-  input  set_t          lkp_set_i,
-  output mshr_view_t    lkp_view_o,
-  output way_mask_t     lkp_busy_ways_o,
-  output logic          lkp_first_valid_o,
-  output mshr_target_t  lkp_first_o,
+    // Lookup, line and set at P0, result at P2
+    input  logic         lkp_valid_i,
+    input  line_t        lkp_line_i,
+    input  set_t         lkp_set_i,
+    output mshr_view_t   lkp_view_o,
+    output way_mask_t    lkp_busy_ways_o,
+    output logic         lkp_first_valid_o,
+    output mshr_target_t lkp_first_o,
 
-  // Allocation at P2
-  output logic          free_avail_o,
-  output mshr_idx_t     free_idx_o,
-  input  logic          alloc_valid_i,
-  input  line_t         alloc_line_i,
-  input  set_t          alloc_set_i,
-  input  way_t          alloc_way_i,
-  input  need_e         alloc_need_i,
-  input  logic          alloc_escalate_i,
-  input  logic          alloc_target_valid_i,
-  input  mshr_target_t  alloc_target_i,
+    // Allocation at P2
+    output logic         free_avail_o,
+    output mshr_idx_t    free_idx_o,
+    input  logic         alloc_valid_i,
+    input  line_t        alloc_line_i,
+    input  set_t         alloc_set_i,
+    input  way_t         alloc_way_i,
+    input  need_e        alloc_need_i,
+    input  logic         alloc_escalate_i,
+    input  logic         alloc_target_valid_i,
+    input  mshr_target_t alloc_target_i,
 
-  // Target merge and need raise at P2
-  input  logic          tgt_valid_i,
-  input  mshr_idx_t     tgt_idx_i,
-  input  mshr_target_t  tgt_i,
-  input  logic          need_write_valid_i,
-  input  mshr_idx_t     need_write_idx_i,
+    // Target merge and need raise at P2
+    input logic         tgt_valid_i,
+    input mshr_idx_t    tgt_idx_i,
+    input mshr_target_t tgt_i,
+    input logic         need_write_valid_i,
+    input mshr_idx_t    need_write_idx_i,
 
-  // Line state after each tag write of an MSHR's way, at P3
-  input  logic          state_valid_i,
-  input  mshr_idx_t     state_idx_i,
-  input  tag_entry_t    state_i,
+    // Line state after each tag write of an MSHR's way, at P3
+    input logic       state_valid_i,
+    input mshr_idx_t  state_idx_i,
+    // Only the token count and the data-valid bit decide permission
+    // verilator lint_off UNUSEDSIGNAL
+    input tag_entry_t state_i,
+    // verilator lint_on UNUSEDSIGNAL
 
-  // Memory events from response passes
-  input  logic          memwait_valid_i,
-  input  mshr_idx_t     memwait_idx_i,
-  input  logic          memdone_valid_i,
-  input  mshr_idx_t     memdone_idx_i,
-  input  logic          memerr_valid_i,
-  input  mshr_idx_t     memerr_idx_i,
+    // Memory events from response passes
+    input logic      memwait_valid_i,
+    input mshr_idx_t memwait_idx_i,
+    input logic      memdone_valid_i,
+    input mshr_idx_t memdone_idx_i,
+    input logic      memerr_valid_i,
+    input mshr_idx_t memerr_idx_i,
 
-  // Hold replays toward the pipeline
-  output logic          hold_valid_o,
-  input  logic          hold_ready_i,
-  output hold_op_t      hold_o,
-  input  logic          hold_done_valid_i,
-  input  mshr_idx_t     hold_done_idx_i,
-  input  logic [TargetIdxW-1:0] hold_done_slot_i,
-  input  logic          hold_done_served_i,
+    // Hold replays toward the pipeline
+    output logic                       hold_valid_o,
+    input  logic                       hold_ready_i,
+    output hold_op_t                   hold_o,
+    input  logic                       hold_done_valid_i,
+    input  mshr_idx_t                  hold_done_idx_i,
+    input  logic      [TargetIdxW-1:0] hold_done_slot_i,
+    input  logic                       hold_done_served_i,
 
-  // Parked requests replayed in a hold
-  output logic          hpark_start_o,
-  output mshr_idx_t     hpark_idx_o,
-  input  logic          hpark_done_i,
+    // Parked requests replayed in a hold
+    output logic      hpark_start_o,
+    output mshr_idx_t hpark_idx_o,
+    input  logic      hpark_done_i,
 
-  // Retirement
-  output logic          retire_valid_o,
-  output mshr_idx_t     retire_idx_o,
-  output line_t         retire_line_o,
+    // Retirement
+    output logic      retire_valid_o,
+    output mshr_idx_t retire_idx_o,
+    output line_t     retire_line_o,
 
-  // Transient requests toward the ring
-  output logic          treq_valid_o,
-  input  logic          treq_ready_i,
-  output ring_req_msg_t treq_o,
+    // Transient requests toward the ring
+    output logic          treq_valid_o,
+    input  logic          treq_ready_i,
+    output ring_req_msg_t treq_o,
 
-  // Persistent slot
-  output logic          pers_req_valid_o,
-  output line_t         pers_req_line_o,
-  input  logic          pers_req_ready_i,
-  output logic          pers_done_o,
+    // Persistent slot
+    output logic  pers_req_valid_o,
+    output line_t pers_req_line_o,
+    input  logic  pers_req_ready_i,
+    output logic  pers_done_o,
 
-  // Destination-set predictor
-  output logic          pred_lkp_valid_o,
-  output line_t         pred_lkp_line_o,
-  input  logic          pred_hit_i,
-  input  slice_mask_t   pred_dest_i,
+    // Destination-set predictor
+    output logic        pred_lkp_valid_o,
+    output line_t       pred_lkp_line_o,
+    input  logic        pred_hit_i,
+    input  slice_mask_t pred_dest_i,
 
-  // Status
-  output logic [MshrIdxW:0] busy_count_o
+    // Status
+    output logic [MshrIdxW:0] busy_count_o
 );
+
+  // The time base wraps; a deadline is always less than one wrap ahead
+  localparam int unsigned TimeW = TimeoutW + 1;
+  localparam int unsigned LfsrW = 32;
+  localparam int unsigned TargetDepth = NumMshrs * TargetsPerMshr;
+  localparam int unsigned TargetAddrW = $clog2(TargetDepth);
+  localparam int unsigned TargetW = $bits(mshr_target_t);
+  localparam logic [1:0] DecideRetire = 2'd0;
+
+  // Tickets never wrap while one waits, because far fewer escalations can happen meanwhile
+  localparam int unsigned TicketW = MshrIdxW + 6;
+
+  typedef logic [TimeW-1:0] time_t;
+  typedef logic [TicketW-1:0] ticket_t;
+  typedef logic [TargetAddrW-1:0] target_addr_t;
+
+  // Time base and random source
+  time_t now_q;
+  logic [LfsrW-1:0] lfsr;
+
+  // Entry state
+  mshr_mask_t alloc_this;
+  mshr_mask_t free;
+  mshr_mask_t free_next;
+  mshr_mask_t live;
+  mshr_mask_t retiring;
+  mshr_mask_t in_hold;
+  mshr_mask_t send_req;
+  mshr_mask_t esc_req;
+  mshr_mask_t esc_wait;
+  mshr_mask_t hold_req;
+  mshr_mask_t need_write;
+  mshr_mask_t persistent;
+  mshr_mask_t error;
+  mshr_mask_t has_read;
+  mshr_mask_t has_all;
+  need_e need[NumMshrs];
+  attempt_t attempt[NumMshrs];
+  logic [TargetIdxW:0] count[NumMshrs];
+  logic [TargetsPerMshr-1:0] unserved[NumMshrs];
+  logic [TargetsPerMshr-1:0] issued[NumMshrs];
+  time_t deadline[NumMshrs];
+
+  // Entry fields written at allocation
+  line_t line_q[NumMshrs];
+  set_t set_q[NumMshrs];
+  way_t way_q[NumMshrs];
+  slice_id_t home_q[NumMshrs];
+  logic sector_q[NumMshrs];
+  mshr_mask_t pred_valid_q;
+  slice_id_t pred_holder_q[NumMshrs];
+
+  // Free list
+  logic free_avail_q;
+  mshr_idx_t free_idx_q;
+  logic alloc_pred_q;
+  mshr_idx_t alloc_pred_idx_q;
+  slice_id_t pred_holder;
+
+  // Lookup stages
+  logic lkp_valid_q1;
+  line_t lkp_line_q1;
+  set_t lkp_set_q1;
+  mshr_mask_t match_q;
+  mshr_mask_t set_match_q;
+  mshr_mask_t retire_mask;
+  logic view_hit;
+  mshr_idx_t view_idx;
+  logic first_re;
+  logic first_valid_q;
+  logic [TargetW-1:0] first_rdata;
+
+  // Target storage
+  logic target_we;
+  target_addr_t target_waddr;
+  mshr_target_t target_wdata;
+  logic first_we;
+  mshr_idx_t first_waddr;
+  logic target_re;
+  logic [TargetIdxW-1:0] target_rslot;
+  logic [TargetW-1:0] target_rdata;
+
+  // Transient requests
+  logic treq_valid_q;
+  ring_req_msg_t treq_q;
+  mshr_idx_t treq_idx_q;
+  logic treq_pred_q;
+  logic treq_load_ok;
+  logic fast_send;
+  logic arb_send;
+  logic send_found;
+  mshr_idx_t send_pick;
+  slice_mask_t self_mask;
+  slice_mask_t pred_dest;
+  slice_mask_t pick_dest;
+  time_t send_deadline;
+  time_t remaining;
+  time_t resume_memdone;
+  time_t resume_state;
+  logic [TimeoutW-1:0] timeout;
+
+  // Escalation tickets
+  ticket_t ticket_q[NumMshrs];
+  ticket_t issue_q;
+  ticket_t serve_q;
+  logic esc_push;
+  mshr_idx_t esc_push_idx;
+  mshr_mask_t esc_match;
+  logic esc_found;
+  logic esc_grant;
+  mshr_idx_t esc_head;
+
+  // Hold sequencer
+  logic eng_pick;
+  mshr_idx_t eng_idx;
+  logic eng_issue;
+  logic [TargetIdxW-1:0] eng_issue_slot;
+  logic eng_end;
+  logic eng_decide;
+  logic [1:0] eng_decision;
+
+  logic [MshrIdxW:0] busy_q;
+
+  assign self_mask = slice_mask_t'(1) << slice_id_i;
+
+  // Run the time base and the random source every cycle
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_q + 1'b1;
+    end
+  end
+
+  bhr_lfsr #(
+      .Width(LfsrW)
+  ) u_lfsr (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .en_i   (1'b1),
+      .state_o(lfsr)
+  );
+
+  // Shared timer arithmetic, one event of each kind per cycle
+  assign timeout = (cfg_i.timeout == '0) ? TimeoutW'(1) : cfg_i.timeout;
+  assign send_deadline = now_q + time_t'(timeout);
+  assign remaining = deadline[memwait_idx_i] - now_q;
+  assign resume_memdone = now_q + deadline[memdone_idx_i];
+  assign resume_state = now_q + deadline[state_idx_i];
+
+  // Entries
+  for (genvar e = 0; e < NumMshrs; e++) begin : g_entry
+    logic [BackoffW-1:0] backoff;
+
+    // Each entry draws its backoff from its own bits of the random source
+    for (genvar bit_index = 0; bit_index < BackoffW; bit_index++) begin : g_backoff
+      assign backoff[bit_index] = lfsr[(e * BackoffW + bit_index) % LfsrW]
+          ^ ((bit_index < SliceIdW) ? slice_id_i[bit_index % SliceIdW] : 1'b0);
+    end
+
+    assign alloc_this[e] = alloc_valid_i && (free_idx_q == mshr_idx_t'(e));
+    assign need_write[e] = (need[e] == NEED_WRITE);
+
+    bhr_mshr_entry #(
+        .TimeW(TimeW)
+    ) u_entry (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .now_i             (now_q),
+        .alloc_i           (alloc_this[e]),
+        .alloc_need_i      (alloc_need_i),
+        .alloc_escalate_i  (alloc_escalate_i),
+        .alloc_target_i    (alloc_target_valid_i),
+        .alloc_sent_i      (fast_send),
+        .tgt_i             (tgt_valid_i && (tgt_idx_i == mshr_idx_t'(e))),
+        .need_write_i      (need_write_valid_i && (need_write_idx_i == mshr_idx_t'(e))),
+        .state_i           (state_valid_i && (state_idx_i == mshr_idx_t'(e))),
+        .state_read_i      ((state_i.tokens != '0) && state_i.data_valid),
+        .state_all_i       ((state_i.tokens == token_cnt_t'(Tokens)) && state_i.data_valid),
+        .memwait_i         (memwait_valid_i && (memwait_idx_i == mshr_idx_t'(e))),
+        .memdone_i         (memdone_valid_i && (memdone_idx_i == mshr_idx_t'(e))),
+        .memerr_i          (memerr_valid_i && (memerr_idx_i == mshr_idx_t'(e))),
+        .send_pick_i       (arb_send && (send_pick == mshr_idx_t'(e))),
+        .send_done_i       (treq_valid_o && treq_ready_i && (treq_idx_q == mshr_idx_t'(e))),
+        .send_deadline_i   (send_deadline),
+        .remaining_i       (remaining),
+        .resume_memdone_i  (resume_memdone),
+        .resume_state_i    (resume_state),
+        .backoff_i         (backoff & cfg_i.backoff_mask),
+        .esc_push_i        (esc_push && (esc_push_idx == mshr_idx_t'(e))),
+        .grant_i           (esc_grant && (esc_head == mshr_idx_t'(e))),
+        .hold_pick_i       (eng_pick && (eng_idx == mshr_idx_t'(e))),
+        .hold_issue_i      (eng_issue && (eng_idx == mshr_idx_t'(e))),
+        .hold_issue_slot_i (eng_issue_slot),
+        .hold_done_i       (hold_done_valid_i && (hold_done_idx_i == mshr_idx_t'(e))),
+        .hold_done_slot_i  (hold_done_slot_i),
+        .hold_done_served_i(hold_done_served_i),
+        .hold_end_i        (eng_end && (eng_idx == mshr_idx_t'(e))),
+        .decide_i          (eng_decide && (eng_idx == mshr_idx_t'(e))),
+        .decision_i        (eng_decision),
+        .free_o            (free[e]),
+        .free_next_o       (free_next[e]),
+        .live_o            (live[e]),
+        .retiring_o        (retiring[e]),
+        .in_hold_o         (in_hold[e]),
+        .send_req_o        (send_req[e]),
+        .esc_req_o         (esc_req[e]),
+        .esc_wait_o        (esc_wait[e]),
+        .hold_req_o        (hold_req[e]),
+        .need_o            (need[e]),
+        .attempt_o         (attempt[e]),
+        .persistent_o      (persistent[e]),
+        .error_o           (error[e]),
+        .has_read_o        (has_read[e]),
+        .has_all_o         (has_all[e]),
+        .count_o           (count[e]),
+        .unserved_o        (unserved[e]),
+        .issued_o          (issued[e]),
+        .deadline_o        (deadline[e])
+    );
+  end
+
+  // Capture the entry fields at allocation
+  always_ff @(posedge clk_i) begin
+    for (int unsigned e = 0; e < NumMshrs; e++) begin
+      if (alloc_this[e]) begin
+        line_q[e] <= alloc_line_i;
+        set_q[e] <= alloc_set_i;
+        way_q[e] <= alloc_way_i;
+        home_q[e] <= home_slice(alloc_line_i);
+        sector_q[e] <= alloc_target_valid_i && alloc_target_i.sector;
+      end else if (tgt_valid_i && (tgt_idx_i == mshr_idx_t'(e)) && (count[e] == '0)) begin
+        sector_q[e] <= tgt_i.sector;
+      end
+    end
+  end
+
+  // Keep the prediction made at allocation for the first attempt
+  always_comb begin
+    pred_holder = '0;
+    for (int unsigned s = 0; s < NumSlices; s++) begin
+      if (pred_dest_i[s]) begin
+        pred_holder = slice_id_t'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_pred_q <= 1'b0;
+      alloc_pred_idx_q <= '0;
+      pred_valid_q <= '0;
+    end else begin
+      alloc_pred_q <= alloc_valid_i && !alloc_escalate_i;
+      alloc_pred_idx_q <= free_idx_q;
+      if (alloc_pred_q) begin
+        pred_valid_q[alloc_pred_idx_q] <= pred_hit_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_pred_q) begin
+      pred_holder_q[alloc_pred_idx_q] <= pred_holder;
+    end
+  end
+
+  assign pred_lkp_valid_o = alloc_valid_i && !alloc_escalate_i;
+  assign pred_lkp_line_o  = alloc_line_i;
+
+  // Free list: the lowest free entry, chosen a cycle ahead from the next free mask
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_avail_q <= 1'b0;
+      free_idx_q   <= '0;
+    end else begin
+      free_avail_q <= (free_next != '0);
+      free_idx_q   <= '0;
+      for (int e = NumMshrs - 1; e >= 0; e--) begin
+        if (free_next[e]) begin
+          free_idx_q <= mshr_idx_t'(e);
+        end
+      end
+    end
+  end
+
+  assign free_avail_o = free_avail_q && mem_ready_i;
+  assign free_idx_o   = free_idx_q;
+
+  // Register the lookup at P0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lkp_valid_q1 <= 1'b0;
+    end else begin
+      lkp_valid_q1 <= lkp_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    lkp_line_q1 <= lkp_line_i;
+    lkp_set_q1  <= lkp_set_i;
+  end
+
+  // Compare at P1 against the state after this cycle's allocation and retirement
+  assign retire_mask = retiring
+      | ((eng_decide && (eng_decision == DecideRetire)) ? (mshr_mask_t'(1) << eng_idx) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      match_q <= '0;
+      set_match_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NumMshrs; e++) begin
+        match_q[e] <= lkp_valid_q1
+            && ((live[e] && !retire_mask[e] && (line_q[e] == lkp_line_q1))
+                || (alloc_this[e] && (alloc_line_i == lkp_line_q1)));
+        set_match_q[e] <= lkp_valid_q1
+            && ((live[e] && !retire_mask[e] && (set_q[e] == lkp_set_q1))
+                || (alloc_this[e] && (alloc_set_i == lkp_set_q1)));
+      end
+    end
+  end
+
+  // Select at P2
+  always_comb begin
+    view_hit = (match_q != '0);
+    view_idx = '0;
+    lkp_busy_ways_o = '0;
+    for (int unsigned e = 0; e < NumMshrs; e++) begin
+      if (match_q[e]) begin
+        view_idx = view_idx | mshr_idx_t'(e);
+      end
+      if (set_match_q[e]) begin
+        lkp_busy_ways_o[way_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    lkp_view_o = '0;
+    lkp_view_o.hit = view_hit;
+    lkp_view_o.idx = view_idx;
+    if (view_hit) begin
+      lkp_view_o.need = need[view_idx];
+      lkp_view_o.targets_full = (count[view_idx] == (TargetIdxW + 1)'(TargetsPerMshr));
+      lkp_view_o.in_hold = in_hold[view_idx];
+      lkp_view_o.way = way_q[view_idx];
+    end
+  end
+
+  // Read the first target at P2 for the fill bypass at P3
+  assign first_re = view_hit && unserved[view_idx][0];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_q <= 1'b0;
+    end else begin
+      first_valid_q <= first_re;
+    end
+  end
+
+  assign lkp_first_valid_o = first_valid_q;
+  assign lkp_first_o = mshr_target_t'(first_rdata);
+
+  // Target writes: the allocating target in slot 0, merged targets after it
+  assign target_we = (alloc_valid_i && alloc_target_valid_i) || tgt_valid_i;
+  assign target_waddr = alloc_valid_i ?
+      target_addr_t'(free_idx_q) * target_addr_t'(TargetsPerMshr) :
+      target_addr_t'(tgt_idx_i) * target_addr_t'(TargetsPerMshr)
+      + target_addr_t'(count[tgt_idx_i][TargetIdxW-1:0]);
+  assign target_wdata = alloc_valid_i ? alloc_target_i : tgt_i;
+  assign first_we = (alloc_valid_i && alloc_target_valid_i)
+      || (tgt_valid_i && (count[tgt_idx_i] == '0));
+  assign first_waddr = alloc_valid_i ? free_idx_q : tgt_idx_i;
+
+  bhr_ram_1r1w #(
+      .Depth(TargetDepth),
+      .Width(TargetW)
+  ) u_targets (
+      .clk_i(clk_i),
+      .re_i(target_re),
+      .raddr_i(target_addr_t'(eng_idx) * target_addr_t'(TargetsPerMshr)
+             + target_addr_t'(target_rslot)),
+      .rdata_o(target_rdata),
+      .we_i(target_we),
+      .waddr_i(target_waddr),
+      .wdata_i(target_wdata)
+  );
+
+  // The first targets again, so the fill bypass never waits for a hold read
+  bhr_ram_1r1w #(
+      .Depth(NumMshrs),
+      .Width(TargetW)
+  ) u_first (
+      .clk_i  (clk_i),
+      .re_i   (first_re),
+      .raddr_i(view_idx),
+      .rdata_o(first_rdata),
+      .we_i   (first_we),
+      .waddr_i(first_waddr),
+      .wdata_i(target_wdata)
+  );
+
+  // Pick the lowest entry waiting to send
+  always_comb begin
+    send_pick  = '0;
+    send_found = 1'b0;
+    for (int e = NumMshrs - 1; e >= 0; e--) begin
+      if (send_req[e]) begin
+        send_pick  = mshr_idx_t'(e);
+        send_found = 1'b1;
+      end
+    end
+  end
+
+  // A first attempt goes to the predicted holder and the home, every other one to all slices
+  assign pred_dest = (slice_mask_t'(1) << pred_holder) & ~self_mask;
+
+  always_comb begin
+    pick_dest = ~self_mask | (slice_mask_t'(1) << home_q[send_pick]);
+    if (attempt[send_pick] == '0) begin
+      if (alloc_pred_q && (alloc_pred_idx_q == send_pick)) begin
+        if (pred_hit_i) begin
+          pick_dest = pred_dest | (slice_mask_t'(1) << home_q[send_pick]);
+        end
+      end else if (pred_valid_q[send_pick]) begin
+        pick_dest = ((slice_mask_t'(1) << pred_holder_q[send_pick]) & ~self_mask)
+            | (slice_mask_t'(1) << home_q[send_pick]);
+      end
+    end
+  end
+
+  // A clean miss sends straight from allocation, ahead of waiting entries
+  assign treq_load_ok = (!treq_valid_q || treq_ready_i) && mem_ready_i;
+  assign fast_send = alloc_valid_i && !alloc_escalate_i && treq_load_ok;
+  assign arb_send = !fast_send && treq_load_ok && send_found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      treq_valid_q <= 1'b0;
+      treq_pred_q <= 1'b0;
+      treq_idx_q <= '0;
+      treq_q <= '0;
+    end else begin
+      if (fast_send) begin
+        treq_valid_q <= 1'b1;
+        treq_pred_q <= 1'b1;
+        treq_idx_q <= free_idx_q;
+        treq_q.kind <= (alloc_need_i == NEED_WRITE) ? REQ_GETX : REQ_GETS;
+        treq_q.dest <= ~self_mask | (slice_mask_t'(1) << home_slice(alloc_line_i));
+        treq_q.line <= alloc_line_i;
+        treq_q.requester <= slice_id_i;
+        treq_q.attempt <= '0;
+        treq_q.sector <= alloc_target_valid_i && alloc_target_i.sector;
+      end else if (arb_send) begin
+        treq_valid_q <= 1'b1;
+        treq_pred_q <= 1'b0;
+        treq_idx_q <= send_pick;
+        treq_q.kind <= (need[send_pick] == NEED_WRITE) ? REQ_GETX : REQ_GETS;
+        treq_q.dest <= pick_dest;
+        treq_q.line <= line_q[send_pick];
+        treq_q.requester <= slice_id_i;
+        treq_q.attempt <= attempt[send_pick];
+        treq_q.sector <= sector_q[send_pick];
+      end else begin
+        if (treq_ready_i) begin
+          treq_valid_q <= 1'b0;
+        end
+        // Fold the prediction in, so the payload holds while it waits
+        if (treq_pred_q) begin
+          treq_pred_q <= 1'b0;
+          treq_q.dest <= treq_o.dest;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    treq_o = treq_q;
+    if (treq_pred_q && pred_hit_i) begin
+      treq_o.dest = pred_dest | (slice_mask_t'(1) << home_slice(treq_q.line));
+    end
+  end
+
+  assign treq_valid_o = treq_valid_q;
+
+  // Escalated entries take tickets, one a cycle, and the slot serves them in ticket order
+  always_comb begin
+    esc_push = 1'b0;
+    esc_push_idx = '0;
+    for (int e = NumMshrs - 1; e >= 0; e--) begin
+      if (esc_req[e]) begin
+        esc_push = 1'b1;
+        esc_push_idx = mshr_idx_t'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (esc_push) begin
+      ticket_q[esc_push_idx] <= issue_q;
+    end
+  end
+
+  always_comb begin
+    esc_found = 1'b0;
+    esc_head  = '0;
+    for (int unsigned e = 0; e < NumMshrs; e++) begin
+      esc_match[e] = esc_wait[e] && (ticket_q[e] == serve_q);
+      if (esc_match[e]) begin
+        esc_found = 1'b1;
+        esc_head  = esc_head | mshr_idx_t'(e);
+      end
+    end
+  end
+
+  assign pers_req_valid_o = esc_found;
+  assign pers_req_line_o = line_q[esc_head];
+  assign esc_grant = pers_req_valid_o && pers_req_ready_i;
+
+  // Skip a ticket whose entry left the wait, satisfied, failed or retired
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= '0;
+      serve_q <= '0;
+    end else begin
+      if (esc_push) begin
+        issue_q <= issue_q + 1'b1;
+      end
+      if (esc_grant || (!esc_found && (serve_q != issue_q))) begin
+        serve_q <= serve_q + 1'b1;
+      end
+    end
+  end
+
+  // Hold sequencer
+  bhr_mshr_hold u_hold (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .req_i             (hold_req),
+      .line_i            (line_q),
+      .way_i             (way_q),
+      .unserved_i        (unserved),
+      .issued_i          (issued),
+      .error_i           (error),
+      .persistent_i      (persistent),
+      .need_write_i      (need_write),
+      .has_read_i        (has_read),
+      .has_all_i         (has_all),
+      .tgt_valid_i       (tgt_valid_i),
+      .tgt_idx_i         (tgt_idx_i),
+      .need_write_valid_i(need_write_valid_i),
+      .need_write_idx_i  (need_write_idx_i),
+      .pick_valid_o      (eng_pick),
+      .idx_o             (eng_idx),
+      .ram_re_o          (target_re),
+      .ram_slot_o        (target_rslot),
+      .ram_rdata_i       (mshr_target_t'(target_rdata)),
+      .hold_valid_o      (hold_valid_o),
+      .hold_ready_i      (hold_ready_i),
+      .hold_o            (hold_o),
+      .issue_valid_o     (eng_issue),
+      .issue_slot_o      (eng_issue_slot),
+      .hpark_start_o     (hpark_start_o),
+      .hpark_idx_o       (hpark_idx_o),
+      .hpark_done_i      (hpark_done_i),
+      .end_valid_o       (eng_end),
+      .pers_done_o       (pers_done_o),
+      .decide_valid_o    (eng_decide),
+      .decision_o        (eng_decision)
+  );
+
+  // Retirement, one entry a cycle because decisions come from the sequencer
+  always_comb begin
+    retire_valid_o = (retiring != '0);
+    retire_idx_o   = '0;
+    for (int unsigned e = 0; e < NumMshrs; e++) begin
+      if (retiring[e]) begin
+        retire_idx_o = retire_idx_o | mshr_idx_t'(e);
+      end
+    end
+  end
+
+  assign retire_line_o = line_q[retire_idx_o];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      busy_q <= busy_q + (MshrIdxW + 1)'(alloc_valid_i) - (MshrIdxW + 1)'(retire_valid_o);
+    end
+  end
+
+  assign busy_count_o = busy_q;
+
+  // Interface checks
+  `BHR_ASSERT(alloc_needs_free, !alloc_valid_i || (free_avail_o && free[free_idx_q]), clk_i, rst_ni)
+  `BHR_ASSERT(one_target_write, !(alloc_valid_i && tgt_valid_i), clk_i, rst_ni)
+  `BHR_ASSERT(target_into_live, !tgt_valid_i || live[tgt_idx_i], clk_i, rst_ni)
+  `BHR_ASSERT(targets_never_over,
+              !tgt_valid_i || (count[tgt_idx_i] < (TargetIdxW + 1)'(TargetsPerMshr)), clk_i, rst_ni)
+  `BHR_ASSERT(need_write_into_live, !need_write_valid_i || live[need_write_idx_i], clk_i, rst_ni)
+  `BHR_ASSERT_ONEHOT0(one_lookup_match, match_q, clk_i, rst_ni)
+  `BHR_ASSERT_ONEHOT0(one_retirement, retiring, clk_i, rst_ni)
+  `BHR_ASSERT_HANDSHAKE(treq_stable, treq_valid_o, treq_ready_i, treq_o, clk_i, rst_ni)
+  `BHR_ASSERT(treq_dest_not_empty, !treq_valid_o || (treq_o.dest != '0), clk_i, rst_ni)
+  `BHR_ASSERT_ONEHOT0(one_ticket_served, esc_match, clk_i, rst_ni)
+  `BHR_ASSERT(tickets_never_wrap, (issue_q - serve_q) < ticket_t'(1 << (TicketW - 1)), clk_i,
+              rst_ni)
+  `BHR_ASSERT(busy_matches_free, busy_q <= (MshrIdxW + 1)'(NumMshrs), clk_i, rst_ni)
+  `BHR_ASSERT(hold_done_slot_range,
+              !hold_done_valid_i || (int'(hold_done_slot_i) < int'(count[hold_done_idx_i])), clk_i,
+              rst_ni)
+
+`ifndef SYNTHESIS
+  // No two live entries for one line
+  logic alloc_line_clash;
+  always_comb begin
+    alloc_line_clash = 1'b0;
+    for (int unsigned e = 0; e < NumMshrs; e++) begin
+      if (live[e] && !retiring[e] && (line_q[e] == alloc_line_i)) begin
+        alloc_line_clash = 1'b1;
+      end
+    end
+  end
+
+  `BHR_ASSERT(one_entry_per_line, !(alloc_valid_i && alloc_line_clash), clk_i, rst_ni)
+
+  // One persistent request at a time
+  `BHR_ASSERT(one_persistent_entry, $countones(persistent) <= 1, clk_i, rst_ni)
+`endif
 
 endmodule

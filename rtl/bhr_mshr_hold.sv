@@ -1,0 +1,267 @@
+// MSHR hold sequencer
+
+`include "bhr_assert.svh"
+
+module bhr_mshr_hold
+  import bhr_pkg::*;
+(
+    input logic clk_i,
+    // The assertions' disable iff reads the asynchronous reset as a synchronous signal
+    // verilator lint_off SYNCASYNCNET
+    input logic rst_ni,
+    // verilator lint_on SYNCASYNCNET
+
+    // Entries waiting for a hold and their state
+    input mshr_mask_t req_i,
+    input line_t line_i[NumMshrs],
+    input way_t way_i[NumMshrs],
+    input logic [TargetsPerMshr-1:0] unserved_i[NumMshrs],
+    input logic [TargetsPerMshr-1:0] issued_i[NumMshrs],
+    input mshr_mask_t error_i,
+    input mshr_mask_t persistent_i,
+    input mshr_mask_t need_write_i,
+    input mshr_mask_t has_read_i,
+    input mshr_mask_t has_all_i,
+
+    // Same-cycle pipeline updates that can stop a retirement
+    input logic tgt_valid_i,
+    input mshr_idx_t tgt_idx_i,
+    input logic need_write_valid_i,
+    input mshr_idx_t need_write_idx_i,
+
+    // Entry taken into the hold
+    output logic pick_valid_o,
+    output mshr_idx_t idx_o,
+
+    // Target storage read
+    output logic ram_re_o,
+    output logic [TargetIdxW-1:0] ram_slot_o,
+    input mshr_target_t ram_rdata_i,
+
+    // Replays toward the pipeline
+    output logic hold_valid_o,
+    input logic hold_ready_i,
+    output hold_op_t hold_o,
+    output logic issue_valid_o,
+    output logic [TargetIdxW-1:0] issue_slot_o,
+
+    // Parked requests of the line
+    output logic hpark_start_o,
+    output mshr_idx_t hpark_idx_o,
+    input logic hpark_done_i,
+
+    // End of the hold and the decision that follows
+    output logic end_valid_o,
+    output logic pers_done_o,
+    output logic decide_valid_o,
+    output logic [1:0] decision_o
+);
+
+  localparam logic [1:0] DecideRetire = 2'd0;
+  localparam logic [1:0] DecideRehold = 2'd1;
+  localparam logic [1:0] DecideRestart = 2'd2;
+  localparam int unsigned PassW = $clog2(HoldPasses + 1);
+
+  typedef enum logic [2:0] {
+    ENG_IDLE      = 3'd0,
+    ENG_TARGETS   = 3'd1,
+    ENG_PARK      = 3'd2,
+    ENG_PARK_WAIT = 3'd3,
+    ENG_DRAIN     = 3'd4,
+    ENG_WAIT      = 3'd5
+  } eng_state_e;
+
+  eng_state_e state_q;
+  eng_state_e state_d;
+  mshr_idx_t idx_q;
+  line_t line_q;
+  way_t way_q;
+  logic error_q;
+  logic persistent_q;
+  logic [TargetsPerMshr-1:0] remaining_q;
+  logic [TargetsPerMshr-1:0] remaining_d;
+  logic [TargetsPerMshr-1:0] remaining;
+  logic out_valid_q;
+  logic out_valid_d;
+  logic [TargetIdxW-1:0] out_slot_q;
+  logic [TargetIdxW-1:0] next_slot;
+  logic advance;
+  logic pers_done_q;
+  logic [PassW-1:0] passes_q;
+
+  // Round-robin pick among waiting entries
+  mshr_idx_t rr_q;
+  mshr_idx_t pick;
+  logic pick_found;
+
+  always_comb begin
+    pick = '0;
+    pick_found = 1'b0;
+    for (int unsigned i = 0; i < NumMshrs; i++) begin
+      if (!pick_found && req_i[i] && (mshr_idx_t'(i) >= rr_q)) begin
+        pick = mshr_idx_t'(i);
+        pick_found = 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < NumMshrs; i++) begin
+      if (!pick_found && req_i[i]) begin
+        pick = mshr_idx_t'(i);
+        pick_found = 1'b1;
+      end
+    end
+  end
+
+  assign pick_valid_o = (state_q == ENG_IDLE) && pick_found;
+  assign idx_o = pick_valid_o ? pick : idx_q;
+
+  // Skip targets answered since the hold began, such as a first target served by the fill
+  assign remaining = remaining_q & unserved_i[idx_q];
+  assign advance = !out_valid_q || hold_ready_i;
+
+  always_comb begin
+    next_slot = '0;
+    for (int i = TargetsPerMshr - 1; i >= 0; i--) begin
+      if (remaining[i]) begin
+        next_slot = TargetIdxW'(i);
+      end
+    end
+  end
+
+  // Step through targets, parked requests, the drain and the wait for outcomes
+  always_comb begin
+    state_d = state_q;
+    remaining_d = remaining_q;
+    out_valid_d = out_valid_q;
+    ram_re_o = 1'b0;
+    ram_slot_o = next_slot;
+    hpark_start_o = 1'b0;
+    end_valid_o = 1'b0;
+    decide_valid_o = 1'b0;
+    decision_o = DecideRetire;
+    case (state_q)
+      ENG_IDLE: begin
+        if (pick_found) begin
+          state_d = ENG_TARGETS;
+          remaining_d = unserved_i[pick];
+          out_valid_d = 1'b0;
+        end
+      end
+      ENG_TARGETS: begin
+        if (advance) begin
+          if (remaining != '0) begin
+            ram_re_o = 1'b1;
+            out_valid_d = 1'b1;
+            remaining_d = remaining & ~(TargetsPerMshr'(1) << next_slot);
+          end else begin
+            out_valid_d = 1'b0;
+            state_d = ENG_PARK;
+          end
+        end
+      end
+      ENG_PARK: begin
+        hpark_start_o = 1'b1;
+        state_d = hpark_done_i ? ENG_DRAIN : ENG_PARK_WAIT;
+      end
+      ENG_PARK_WAIT: begin
+        if (hpark_done_i) begin
+          state_d = ENG_DRAIN;
+        end
+      end
+      ENG_DRAIN: begin
+        if (hold_ready_i) begin
+          end_valid_o = 1'b1;
+          state_d = ENG_WAIT;
+        end
+      end
+      ENG_WAIT: begin
+        if (issued_i[idx_q] == '0) begin
+          decide_valid_o = 1'b1;
+          state_d = ENG_IDLE;
+          decision_o = decide(idx_q);
+        end
+      end
+      default: state_d = ENG_IDLE;
+    endcase
+  end
+
+  // Retire once every target is served and the need is met, hold again while permission lasts
+  function automatic logic [1:0] decide(mshr_idx_t idx);
+    logic all_served;
+    logic need_write;
+    logic permission;
+    all_served = (unserved_i[idx] == '0) && !(tgt_valid_i && (tgt_idx_i == idx));
+    need_write = need_write_i[idx] || (need_write_valid_i && (need_write_idx_i == idx));
+    permission = need_write ? has_all_i[idx] : has_read_i[idx];
+    if (error_i[idx]) begin
+      return all_served ? DecideRetire : DecideRehold;
+    end
+    if (all_served && permission) begin
+      return DecideRetire;
+    end
+    return permission ? DecideRehold : DecideRestart;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ENG_IDLE;
+      remaining_q <= '0;
+      out_valid_q <= 1'b0;
+      idx_q <= '0;
+      rr_q <= '0;
+      pers_done_q <= 1'b0;
+      passes_q <= '0;
+    end else begin
+      state_q <= state_d;
+      remaining_q <= remaining_d;
+      out_valid_q <= out_valid_d;
+      pers_done_q <= end_valid_o && persistent_q;
+      if (pick_valid_o) begin
+        idx_q <= pick;
+        rr_q <= pick + 1'b1;
+        passes_q <= '0;
+      end else if (hold_valid_o && hold_ready_i) begin
+        passes_q <= passes_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick_valid_o) begin
+      line_q <= line_i[pick];
+      way_q <= way_i[pick];
+      error_q <= error_i[pick];
+      persistent_q <= persistent_i[pick];
+    end
+    if (ram_re_o) begin
+      out_slot_q <= next_slot;
+    end
+  end
+
+  // The target comes straight from the RAM, whose output holds while no read is made
+  assign hold_valid_o = ((state_q == ENG_TARGETS) && out_valid_q) || (state_q == ENG_DRAIN);
+  always_comb begin
+    hold_o = '0;
+    hold_o.kind = (state_q == ENG_DRAIN) ? HOLD_DRAIN : HOLD_TARGET;
+    hold_o.error = error_q;
+    hold_o.idx = idx_q;
+    hold_o.line = line_q;
+    hold_o.way = way_q;
+    if (state_q != ENG_DRAIN) begin
+      hold_o.slot   = out_slot_q;
+      hold_o.target = ram_rdata_i;
+    end
+  end
+
+  assign issue_valid_o = (state_q == ENG_TARGETS) && out_valid_q && hold_ready_i;
+  assign issue_slot_o  = out_slot_q;
+  assign hpark_idx_o   = idx_q;
+  assign pers_done_o   = pers_done_q;
+
+  `BHR_ASSERT_HANDSHAKE(hold_stable, hold_valid_o, hold_ready_i, hold_o, clk_i, rst_ni)
+  `BHR_ASSERT(hold_pass_bound, passes_q <= PassW'(HoldPasses - HoldParkedMax), clk_i, rst_ni)
+  `BHR_ASSERT(park_done_expected,
+              !hpark_done_i || (state_q == ENG_PARK) || (state_q == ENG_PARK_WAIT), clk_i, rst_ni)
+  `BHR_COVER(hold_restart, decide_valid_o && (decision_o == DecideRestart), clk_i, rst_ni)
+  `BHR_COVER(hold_again, decide_valid_o && (decision_o == DecideRehold), clk_i, rst_ni)
+
+endmodule

@@ -837,6 +837,23 @@ module bhr_home_tb;
     if (packet.hdr.count != 3) begin
       fail($sformatf("take behind a return gave %0d tokens, expected 3", packet.hdr.count));
     end
+    drain();
+
+    $display("race: a return accepted while a take waits for its credit is collected by it");
+    return_tokens(1, line, 1, 1'b0);
+    wait_memory(line, 1);
+    drain();
+    rsv_blocked_q[7] <= 1'b1;
+    start = push_log.size();
+    send_req(REQ_GETX, line, 7);
+    tick(40);
+    return_tokens(5, line, 3, 1'b0);
+    tick(10);
+    rsv_blocked_q[7] <= 1'b0;
+    wait_push(7, line, RSP_TOK, packet, start);
+    if (packet.hdr.count != 4) begin
+      fail($sformatf("take waiting on a credit gave %0d tokens, expected 4", packet.hdr.count));
+    end
   endtask
 
   task automatic test_read_error();
@@ -965,6 +982,21 @@ module bhr_home_tb;
         fail($sformatf("%0d credits still reserved toward %0d", reserved[s], s));
       end
     end
+
+    $display("persistent: activation while a return waits behind stalled writes");
+    drain();
+    u_mem.stall_percent = 100;
+    return_tokens(3, line, 3, 1'b0);
+    tick(20);
+    pact(2, line);
+    tick(200);
+    u_mem.stall_percent = 0;
+    wait_held(2, line, 3);
+    pdeact(2);
+    drain();
+    return_all(2, line);
+    wait_memory(line, 3);
+    drain();
 
     $display("persistent: memory's tokens are taken for the winner");
     start = push_log.size();

@@ -169,7 +169,11 @@ module bhr_mshr_file
   logic view_hit;
   mshr_idx_t view_idx;
   logic first_re;
+  logic drain_end_q;
+  mshr_idx_t drain_end_idx_q;
   logic first_valid_q;
+  mshr_idx_t first_idx_q;
+  logic bypass_report;
   logic [TargetW-1:0] first_rdata;
 
   // Target storage
@@ -266,59 +270,60 @@ module bhr_mshr_file
     bhr_mshr_entry #(
         .TimeW(TimeW)
     ) u_entry (
-        .clk_i             (clk_i),
-        .rst_ni            (rst_ni),
-        .now_i             (now_q),
-        .alloc_i           (alloc_this[e]),
-        .alloc_need_i      (alloc_need_i),
-        .alloc_escalate_i  (alloc_escalate_i),
-        .alloc_target_i    (alloc_target_valid_i),
-        .alloc_sent_i      (fast_send),
-        .tgt_i             (tgt_valid_i && (tgt_idx_i == mshr_idx_t'(e))),
-        .need_write_i      (need_write_valid_i && (need_write_idx_i == mshr_idx_t'(e))),
-        .state_i           (state_valid_i && (state_idx_i == mshr_idx_t'(e))),
-        .state_read_i      ((state_i.tokens != '0) && state_i.data_valid),
-        .state_all_i       ((state_i.tokens == token_cnt_t'(Tokens)) && state_i.data_valid),
-        .memwait_i         (memwait_valid_i && (memwait_idx_i == mshr_idx_t'(e))),
-        .memdone_i         (memdone_valid_i && (memdone_idx_i == mshr_idx_t'(e))),
-        .memerr_i          (memerr_valid_i && (memerr_idx_i == mshr_idx_t'(e))),
-        .send_pick_i       (arb_send && (send_pick == mshr_idx_t'(e))),
-        .send_done_i       (treq_valid_o && treq_ready_i && (treq_idx_q == mshr_idx_t'(e))),
-        .send_deadline_i   (send_deadline),
-        .remaining_i       (remaining),
-        .resume_memdone_i  (resume_memdone),
-        .resume_state_i    (resume_state),
-        .backoff_i         (backoff & cfg_i.backoff_mask),
-        .esc_push_i        (esc_push && (esc_push_idx == mshr_idx_t'(e))),
-        .grant_i           (esc_grant && (esc_head == mshr_idx_t'(e))),
-        .hold_pick_i       (eng_pick && (eng_idx == mshr_idx_t'(e))),
-        .hold_issue_i      (eng_issue && (eng_idx == mshr_idx_t'(e))),
-        .hold_issue_slot_i (eng_issue_slot),
-        .hold_done_i       (hold_done_valid_i && (hold_done_idx_i == mshr_idx_t'(e))),
-        .hold_done_slot_i  (hold_done_slot_i),
+        .clk_i(clk_i),
+        .rst_ni(rst_ni),
+        .now_i(now_q),
+        .alloc_i(alloc_this[e]),
+        .alloc_need_i(alloc_need_i),
+        .alloc_escalate_i(alloc_escalate_i),
+        .alloc_target_i(alloc_target_valid_i),
+        .alloc_sent_i(fast_send),
+        .tgt_i(tgt_valid_i && (tgt_idx_i == mshr_idx_t'(e))),
+        .need_write_i(need_write_valid_i && (need_write_idx_i == mshr_idx_t'(e))),
+        .state_i(state_valid_i && (state_idx_i == mshr_idx_t'(e))),
+        .state_read_i((state_i.tokens != '0) && state_i.data_valid),
+        .state_all_i((state_i.tokens == token_cnt_t'(Tokens)) && state_i.data_valid),
+        .memwait_i(memwait_valid_i && (memwait_idx_i == mshr_idx_t'(e))),
+        .memdone_i(memdone_valid_i && (memdone_idx_i == mshr_idx_t'(e))),
+        .memerr_i(memerr_valid_i && (memerr_idx_i == mshr_idx_t'(e))),
+        .send_pick_i(arb_send && (send_pick == mshr_idx_t'(e))),
+        .send_done_i(treq_valid_o && treq_ready_i && (treq_idx_q == mshr_idx_t'(e))),
+        .send_deadline_i(send_deadline),
+        .remaining_i(remaining),
+        .resume_memdone_i(resume_memdone),
+        .resume_state_i(resume_state),
+        .backoff_i(backoff & cfg_i.backoff_mask),
+        .esc_push_i(esc_push && (esc_push_idx == mshr_idx_t'(e))),
+        .grant_i(esc_grant && (esc_head == mshr_idx_t'(e))),
+        .hold_pick_i(eng_pick && (eng_idx == mshr_idx_t'(e))),
+        .hold_issue_i(eng_issue && (eng_idx == mshr_idx_t'(e))),
+        .hold_issue_slot_i(eng_issue_slot),
+        .hold_done_i       (hold_done_valid_i && (hold_done_idx_i == mshr_idx_t'(e))
+                          && (issued[e][hold_done_slot_i] || bypass_report)),
+        .hold_done_slot_i(hold_done_slot_i),
         .hold_done_served_i(hold_done_served_i),
-        .hold_end_i        (eng_end && (eng_idx == mshr_idx_t'(e))),
-        .decide_i          (eng_decide && (eng_idx == mshr_idx_t'(e))),
-        .decision_i        (eng_decision),
-        .free_o            (free[e]),
-        .free_next_o       (free_next[e]),
-        .live_o            (live[e]),
-        .retiring_o        (retiring[e]),
-        .in_hold_o         (in_hold[e]),
-        .send_req_o        (send_req[e]),
-        .esc_req_o         (esc_req[e]),
-        .esc_wait_o        (esc_wait[e]),
-        .hold_req_o        (hold_req[e]),
-        .need_o            (need[e]),
-        .attempt_o         (attempt[e]),
-        .persistent_o      (persistent[e]),
-        .error_o           (error[e]),
-        .has_read_o        (has_read[e]),
-        .has_all_o         (has_all[e]),
-        .count_o           (count[e]),
-        .unserved_o        (unserved[e]),
-        .issued_o          (issued[e]),
-        .deadline_o        (deadline[e])
+        .hold_end_i(eng_end && (eng_idx == mshr_idx_t'(e))),
+        .decide_i(eng_decide && (eng_idx == mshr_idx_t'(e))),
+        .decision_i(eng_decision),
+        .free_o(free[e]),
+        .free_next_o(free_next[e]),
+        .live_o(live[e]),
+        .retiring_o(retiring[e]),
+        .in_hold_o(in_hold[e]),
+        .send_req_o(send_req[e]),
+        .esc_req_o(esc_req[e]),
+        .esc_wait_o(esc_wait[e]),
+        .hold_req_o(hold_req[e]),
+        .need_o(need[e]),
+        .attempt_o(attempt[e]),
+        .persistent_o(persistent[e]),
+        .error_o(error[e]),
+        .has_read_o(has_read[e]),
+        .has_all_o(has_all[e]),
+        .count_o(count[e]),
+        .unserved_o(unserved[e]),
+        .issued_o(issued[e]),
+        .deadline_o(deadline[e])
     );
   end
 
@@ -450,16 +455,30 @@ module bhr_mshr_file
     end
   end
 
-  // Read the first target at P2 for the fill bypass at P3
-  assign first_re = view_hit && unserved[view_idx][0];
+  // Read the first target at P2 for the fill bypass at P3. No offer is made while the pass ahead
+  // may be taking the same target, and none while a drain pass of the entry reports as slot 0.
+  assign first_re = view_hit && unserved[view_idx][0]
+      && !(first_valid_q && (first_idx_q == view_idx))
+      && !(drain_end_q && (drain_end_idx_q == view_idx));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_valid_q <= 1'b0;
+      first_idx_q <= '0;
+      drain_end_q <= 1'b0;
+      drain_end_idx_q <= '0;
     end else begin
       first_valid_q <= first_re;
+      first_idx_q <= view_idx;
+      drain_end_q <= eng_end;
+      drain_end_idx_q <= eng_idx;
     end
   end
+
+  // Take an outcome for a target replayed by the hold, or for the first target answered by the
+  // fill in the cycle it was offered; any other report, such as one for a drain, is ignored
+  assign bypass_report = first_valid_q && (first_idx_q == hold_done_idx_i)
+      && (hold_done_slot_i == '0);
 
   assign lkp_first_valid_o = first_valid_q;
   assign lkp_first_o = mshr_target_t'(first_rdata);
@@ -620,7 +639,8 @@ module bhr_mshr_file
   assign pers_req_line_o = line_q[esc_head];
   assign esc_grant = pers_req_valid_o && pers_req_ready_i;
 
-  // Skip a ticket whose entry left the wait, satisfied, failed or retired
+  // Skip a ticket whose entry left the wait, satisfied, failed or retired, one a cycle, and
+  // all of them at once when no entry waits
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_q <= '0;
@@ -629,7 +649,11 @@ module bhr_mshr_file
       if (esc_push) begin
         issue_q <= issue_q + 1'b1;
       end
-      if (esc_grant || (!esc_found && (serve_q != issue_q))) begin
+      if (esc_grant) begin
+        serve_q <= serve_q + 1'b1;
+      end else if (!esc_found && (esc_wait == '0)) begin
+        serve_q <= issue_q;
+      end else if (!esc_found && (serve_q != issue_q)) begin
         serve_q <= serve_q + 1'b1;
       end
     end
@@ -710,9 +734,10 @@ module bhr_mshr_file
   `BHR_ASSERT(tickets_never_wrap, (issue_q - serve_q) < ticket_t'(1 << (TicketW - 1)), clk_i,
               rst_ni)
   `BHR_ASSERT(busy_matches_free, busy_q <= (MshrIdxW + 1)'(NumMshrs), clk_i, rst_ni)
-  `BHR_ASSERT(hold_done_slot_range,
-              !hold_done_valid_i || (int'(hold_done_slot_i) < int'(count[hold_done_idx_i])), clk_i,
-              rst_ni)
+  `BHR_ASSERT(
+      hold_done_slot_range,
+      !(hold_done_valid_i && (issued[hold_done_idx_i][hold_done_slot_i] || bypass_report)) || (int'(hold_done_slot_i) < int'(count[hold_done_idx_i])),
+      clk_i, rst_ni)
 
 `ifndef SYNTHESIS
   // No two live entries for one line

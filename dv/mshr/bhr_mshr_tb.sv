@@ -199,6 +199,9 @@ module bhr_mshr_tb;
     int cycle;
     bit merge;
     bit store;
+    bit bypass;
+    bit view_ok;
+    mshr_idx_t view_idx;
   } lookup_t;
   lookup_t lookup_pipe[3];
   bit first_expected;
@@ -221,6 +224,7 @@ module bhr_mshr_tb;
     mshr_idx_t idx;
     logic [TargetIdxW-1:0] slot;
     bit served;
+    bit drain;
   } done_t;
   done_t done_queue[$];
   int park_due;
@@ -248,6 +252,13 @@ module bhr_mshr_tb;
   int busy_expected;
 
   int slot_idle;
+  bit offer_now;
+  bit offer_prev;
+  mshr_idx_t offer_now_idx;
+  mshr_idx_t offer_prev_idx;
+  bit bypass_now;
+  bit drain_report;
+  int bypasses;
   bit keep_alloc;
   bit alloc_taken;
   mshr_idx_t alloc_taken_idx;
@@ -296,6 +307,7 @@ module bhr_mshr_tb;
   bit act_lkp;
   bit act_lkp_merge;
   bit act_lkp_store;
+  bit act_lkp_bypass;
   line_t act_lkp_line;
   set_t act_lkp_set;
   bit act_done;
@@ -385,6 +397,7 @@ module bhr_mshr_tb;
     act_lkp = 0;
     act_lkp_merge = 0;
     act_lkp_store = 0;
+    act_lkp_bypass = 0;
     act_done = 0;
     act_pred = 0;
   endtask
@@ -453,16 +466,21 @@ module bhr_mshr_tb;
     hold_done_idx = '0;
     hold_done_slot = '0;
     hold_done_served = 1'b0;
-    if (act_done) begin
+    drain_report = 1'b0;
+    bypass_now = 1'b0;
+    if (lookup_pipe[2].valid && lookup_pipe[2].bypass && lookup_pipe[2].view_ok && lkp_first_valid) begin
+      // The fill answers the first target in the cycle it is offered
+      bypass_now = 1'b1;
       hold_done_valid = 1'b1;
-      hold_done_idx = act_done_idx;
-      hold_done_slot = act_done_slot;
+      hold_done_idx = lookup_pipe[2].view_idx;
+      hold_done_slot = '0;
       hold_done_served = 1'b1;
     end else if (done_queue.size() > 0 && done_queue[0].due <= cycle) begin
       hold_done_valid = 1'b1;
       hold_done_idx = done_queue[0].idx;
       hold_done_slot = done_queue[0].slot;
       hold_done_served = done_queue[0].served;
+      drain_report = done_queue[0].drain;
       void'(done_queue.pop_front());
     end
 
@@ -506,6 +524,9 @@ module bhr_mshr_tb;
     end
     first_expected = 1'b0;
 
+    offer_prev = offer_now;
+    offer_prev_idx = offer_now_idx;
+    offer_now = 0;
     look = lookup_pipe[1];
     if (look.valid) begin
       lookups_checked++;
@@ -568,17 +589,26 @@ module bhr_mshr_tb;
             && model[idx].holds == 0 && model[idx].step != HS_DRAIN_WAIT) begin
           fail("view not in_hold after the need was met");
         end
-        if (count > 0 && !(model[idx].served[0] && model[idx].served_cycle[0] <= look.cycle + 1)) begin
+        // No offer in the cycle the entry's drain pass reports as slot 0
+        if (count > 0 && !(model[idx].served[0] && model[idx].served_cycle[0] <= look.cycle + 1)
+            && model[idx].drain_cycle != look.cycle + 1 && !(offer_prev && offer_prev_idx == idx)) begin
           first_expected = 1'b1;
           first_expected_data = model[idx].targets[0];
+          offer_now = 1;
+          offer_now_idx = idx;
         end
       end
       if (lkp_busy_ways !== busy) begin
         fail($sformatf("busy ways %h, expected %h", lkp_busy_ways, busy));
       end
     end
+    lookup_pipe[2] = lookup_pipe[1];
+    lookup_pipe[2].view_ok = lookup_pipe[1].valid && lkp_view.hit && !lkp_view.in_hold
+        && (lkp_view.need == NEED_READ);
+    lookup_pipe[2].view_idx = lkp_view.idx;
     lookup_pipe[1] = lookup_pipe[0];
     lookup_pipe[0].valid = act_lkp;
+    lookup_pipe[0].bypass = act_lkp_bypass;
     lookup_pipe[0].line = act_lkp_line;
     lookup_pipe[0].set = act_lkp_set;
     lookup_pipe[0].cycle = cycle;
@@ -695,6 +725,7 @@ module bhr_mshr_tb;
       done.idx = idx;
       done.slot = hold.slot;
       done.served = ($urandom_range(0, 99) < serve_pct);
+      done.drain = 0;
       done_queue.push_back(done);
     end else if (hold.kind == HOLD_DRAIN) begin
       if (model[idx].step != HS_PARK || park_due >= 0) begin
@@ -702,6 +733,13 @@ module bhr_mshr_tb;
       end
       model[idx].step = HS_NONE;
       model[idx].drain_cycle = cycle;
+      // The pipeline reports the drain's pass too, as slot 0, and the file must ignore it
+      done.due = cycle + 2;
+      done.idx = idx;
+      done.slot = '0;
+      done.served = 1;
+      done.drain = 1;
+      done_queue.push_back(done);
       if (model[idx].persistent) begin
         model[idx].expect_pers_done = 1;
       end
@@ -823,10 +861,13 @@ module bhr_mshr_tb;
     if (treq.requester !== Self) begin
       fail("request from the wrong slice");
     end
-    if (treq.kind !== ((model[idx].need == NEED_WRITE) ? REQ_GETX : REQ_GETS)) begin
+    // The request was loaded a cycle ahead, so a need raised in that cycle is not in it yet
+    if (treq.kind !== ((model[idx].need == NEED_WRITE) ? REQ_GETX : REQ_GETS)
+        && !(model[idx].need_cycle == cycle - 1 && treq.kind == REQ_GETS)) begin
       fail($sformatf("request kind %0d for need %0d", treq.kind, model[idx].need));
     end
-    if (model[idx].targets.size() > 0 && treq.sector !== model[idx].targets[0].sector) begin
+    if (model[idx].targets.size() > 0 && treq.sector !== model[idx].targets[0].sector
+        && model[idx].target_cycle[0] < cycle - 1) begin
       fail("request sector is not the first target's");
     end
     if (model[idx].escalated) begin
@@ -889,8 +930,10 @@ module bhr_mshr_tb;
              "persistent request for %h, oldest escalated is %h", pers_req_line, model[head].line));
       end
       slot_idle = 0;
-    end else if (head >= 0 && cycle > model[head].escalate_cycle + EscalateLatency + 1) begin
-      // Tickets of entries that left the wait are skipped one a cycle
+    end else if (head >= 0 && cycle > model[head].escalate_cycle + EscalateLatency + 1
+                 && !pers_active) begin
+      // Tickets of entries that left the wait are skipped one a cycle, mostly while the slot is
+      // busy, so only a free slot counts
       slot_idle++;
       if (slot_idle > NumMshrs + 2) begin
         fail($sformatf("escalated entry %0d does not ask for the slot", head));
@@ -956,7 +999,14 @@ module bhr_mshr_tb;
       model[need_write_idx].need = NEED_WRITE;
       model[need_write_idx].need_cycle = cycle;
     end
-    if (hold_done_valid) begin
+    if (hold_done_valid && bypass_now) begin
+      bypasses++;
+      if (model[hold_done_idx].served[0] || model[hold_done_idx].outstanding[0]) begin
+        fail($sformatf("first target of entry %0d offered to the fill twice", hold_done_idx));
+      end
+      model[hold_done_idx].served[0] = 1;
+      model[hold_done_idx].served_cycle[0] = cycle;
+    end else if (hold_done_valid && !drain_report) begin
       model[hold_done_idx].outstanding[hold_done_slot] = 0;
       if (hold_done_served) begin
         model[hold_done_idx].served[hold_done_slot] = 1;
@@ -1282,15 +1332,18 @@ module bhr_mshr_tb;
     act_tgt = 1;
     act_tgt_idx = idx;
     act_tgt_data = random_target();
+    step();
+    // The fill satisfies the entry and answers the first target in the same pass
     act_lkp = 1;
     act_lkp_line = line;
     act_lkp_set = set_index(line);
-    step();
+    act_lkp_bypass = 1;
+    run(3);
     give_state(idx, 2, 1);
-    act_done = 1;
-    act_done_idx = idx;
-    act_done_slot = '0;
     step();
+    if (!model[idx].served[0]) begin
+      fail("first target not taken by the fill");
+    end
     wait_retired(idx, 300);
 
     // Permission lost after a hold with a target left: a new attempt
@@ -1450,6 +1503,7 @@ module bhr_mshr_tb;
         act_lkp_set = model[pick].set;
         act_lkp_merge = 1;
         act_lkp_store = ($urandom_range(0, 15) == 0);
+        act_lkp_bypass = ($urandom_range(0, 3) == 0);
       end
       pick = $urandom_range(0, NumMshrs - 1);
       if (model[pick].live && $urandom_range(0, 9) == 0) begin

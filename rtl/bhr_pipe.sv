@@ -914,12 +914,14 @@ module bhr_pipe
   assign wfree_valid_o = p4_q.valid && p4_act_q.wfree;
   assign wfree_idx_o = p4_act_q.wcb_idx;
 
-  // Return every reservation that produced nothing
+  // Return every reservation that produced nothing. Reply credits and eviction slots go back
+  // at P2, where the decision is final, because every read hit holds an eviction slot. A
+  // response slot waits for P4, since the fill bypass is only settled at P3.
   assign rslot_cancel_o = p4_q.valid && p4_q.rslot && !p4_respond;
-  assign crsv_cancel_o = p4_q.valid && p4_q.crsv && !p4_act_q.cpush;
-  assign crsv_cancel_dest_o = p4_q.peer;
+  assign crsv_cancel_o = p2_q.valid && p2_q.crsv && !p2_act.cpush;
+  assign crsv_cancel_dest_o = p2_q.peer;
   assign crsv_cancel_agent_o = AGENT_CACHE;
-  assign evq_cancel_o = p4_q.valid && p4_q.evq && !p4_act_q.evict;
+  assign evq_cancel_o = p2_q.valid && p2_q.evq && !p2_act.evict;
 
   // ---------------------------------------------------------------------------------------------
   // Checks
@@ -929,10 +931,14 @@ module bhr_pipe
   `BHR_ASSERT(rslot_used_once, !prsp_valid_o || (p4_q.valid && p4_q.rslot), clk_i, rst_ni)
   `BHR_ASSERT(rslot_settled, !(p4_q.valid && p4_q.rslot) || (prsp_valid_o ^ rslot_cancel_o), clk_i,
               rst_ni)
-  `BHR_ASSERT(crsv_settled, !(p4_q.valid && p4_q.crsv) || (cpush_valid_o ^ crsv_cancel_o), clk_i,
+  `BHR_ASSERT(crsv_settled, !(p2_q.valid && p2_q.crsv) || (p2_act.cpush ^ crsv_cancel_o), clk_i,
               rst_ni)
-  `BHR_ASSERT(evq_settled, !(p4_q.valid && p4_q.evq) || (evq_push_valid_o ^ evq_cancel_o), clk_i,
+  `BHR_ASSERT(evq_settled, !(p2_q.valid && p2_q.evq) || (p2_act.evict ^ evq_cancel_o), clk_i,
               rst_ni)
+  `BHR_ASSERT(crsv_push_kept, !(p4_q.valid && p4_q.crsv) || (cpush_valid_o == p4_act_q.cpush),
+              clk_i, rst_ni)
+  `BHR_ASSERT(evq_push_kept, !(p4_q.valid && p4_q.evq) || (evq_push_valid_o == p4_act_q.evict),
+              clk_i, rst_ni)
   `BHR_ASSERT(crsv_used_once, !cpush_valid_o || p4_q.crsv, clk_i, rst_ni)
   `BHR_ASSERT(evq_used_once, !evq_push_valid_o || p4_q.evq, clk_i, rst_ni)
   `BHR_ASSERT(rslot_reserved_when_free, !rslot_rsv_o || rslot_avail_i, clk_i, rst_ni)

@@ -362,7 +362,7 @@ module bhr_pipe_decide
 
         // Hold replays and parked requests replayed in a hold
         SRC_HOLD: begin
-          hold_done_o = 1'b1;
+          hold_done_o = (hold_kind_i == HOLD_TARGET);
           state_idx_o = hold_idx_i;
           case (hold_kind_i)
             HOLD_TARGET: begin

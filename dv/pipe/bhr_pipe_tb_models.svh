@@ -429,6 +429,8 @@
   longint m_retry_at[NumMshrs];
   bit m_memwait[NumMshrs];
   int m_count;
+  longint m_retire_at[NumMshrs];
+  longint drain_line_at;
   bit h_inflight;
   int h_mshr;
   hold_kind_e h_kind;
@@ -703,7 +705,11 @@
       if (pkt.hdr.kind == RSP_TOK) in_flight_tok[line_no(pkt.hdr.line)] -= int'(pkt.hdr.count);
     end
     if (n_hold_hs) begin
-      h_inflight = 1;
+      h_inflight = (h_kind == HOLD_TARGET);
+      if (h_kind == HOLD_DRAIN) begin
+        drain_line_at = now;
+        m_retire_at[h_mshr] = now + 4;
+      end
       if (int'(now - hold_shown) > max_hold_wait) max_hold_wait = int'(now - hold_shown);
     end
     if (n_pfwd_hs) begin
@@ -827,6 +833,7 @@
       end
       m_state[idx] = '0;
       m_err[idx] = 0;
+      m_retire_at[idx] = 0;
       m_phase[idx] = PhaseWait;
       m_passes[idx] = 0;
       m_retry_at[idx] = 0;
@@ -859,13 +866,6 @@
           if (s.mhold_done_slot != TargetIdxW'(h_slot)) fail("hold result for the wrong slot");
           if (s.mhold_done_served) m_served[idx][h_slot] = 1;
           else hold_unserved++;
-        end else if (h_kind == HOLD_DRAIN) begin
-          if (s.mhold_done_served) begin
-            hold_drains++;
-            if (m_phase[idx] == PhaseDrain) begin
-              mshr_retire(idx);
-            end
-          end
         end
       end else begin
         if (!m_valid[idx] || s.mhold_done_slot != '0 || !s.mhold_done_served || m_served[idx].size() == 0 ||
@@ -959,6 +959,7 @@
     if (s.wfree_valid) begin
       idx = int'(s.wfree_idx);
       if (!w_valid[idx]) fail("free of a free buffer entry");
+      if (now - drain_line_at <= 4) hold_drains++;
       foreach (w_acks[idx][i]) begin
         xbar_rsp_t ack;
         ack = '0;
@@ -1067,15 +1068,21 @@
               if (!m_served[idx][t] && !hold_valid) issue_hold(idx, HOLD_TARGET, t);
             end
           end
-        end else if (m_phase[idx] == PhaseDrain) begin
+        end else if (m_phase[idx] == PhaseDrain && m_retire_at[idx] == 0) begin
           if (wcb_find(m_line[idx]) < 0) begin
             mshr_retire(idx);
-          end else if (m_passes[idx] >= HoldPasses) begin
-            end_hold(idx);
           end else begin
             issue_hold(idx, HOLD_DRAIN, 0);
           end
         end
+      end
+    end
+
+    // A hold ends a few cycles after its drain pass
+    for (int k = 0; k < NumMshrs; k++) begin
+      if (m_valid[k] && m_retire_at[k] != 0 && now >= m_retire_at[k]) begin
+        m_retire_at[k] = 0;
+        if (m_phase[k] == PhaseDrain) mshr_retire(k);
       end
     end
 
@@ -1281,8 +1288,8 @@
       end
     end
     rslot_avail = (rs_reserved + rs_queued < resp_slots) && !rslot_block;
-    crsv_ready = chance(crsv_rate) && (crsv_held < 8);
-    evq_rsv_ready = chance(evq_rate) && (evq_held < 8);
+    crsv_ready = chance(crsv_rate) && (crsv_held < 4);
+    evq_rsv_ready = chance(evq_rate) && (evq_held < 4);
   endtask
 
   always @(posedge clk) begin

@@ -1,0 +1,67 @@
+// Counters bound into the slice units
+
+bind bhr_ring_pkt_fifo bhr_formal_fifo_acct #(
+  .Depth(Depth)
+) u_formal_acct (
+  .hdr_i   (hdr_q),
+  .read_i  (read_q),
+  .count_i (count_q),
+  .tokens_o(),
+  .owners_o()
+);
+
+bind bhr_tag_array bhr_formal_tag_acct u_formal_acct (
+  .clk_i     (clk_i),
+  .init_i    (init_q),
+  .wr_valid_i(wr_valid_i),
+  .wr_way_i  (wr_way_i),
+  .wr_entry_i(wr_entry_i),
+  .entries_o (),
+  .tokens_o  (),
+  .owners_o  ()
+);
+
+bind bhr_pipe bhr_formal_pipe_acct u_formal_acct (
+  .stage_valid_i   ({p3_q.valid, p2_q.valid, p1_q.valid}),
+  .stage_rsp_i     ({(p3_q.src == SRC_RSP) && !p3_q.replay, (p2_q.src == SRC_RSP) && !p2_q.replay,
+                     (p1_q.src == SRC_RSP) && !p1_q.replay}),
+  .stage_hdr_i     ({p3_q.rsp, p2_q.rsp, p1_q.rsp}),
+  .cpush_valid_i   (cpush_valid_o),
+  .cpush_hdr_i     (cpush_o.hdr),
+  .evq_push_valid_i(evq_push_valid_o),
+  .evq_push_hdr_i  (evq_push_o.hdr),
+  .write_valid_i   (p4_q.valid && p4_act_q.rmw_write),
+  .write_way_i     (p4_act_q.way),
+  .write_line_i    (p4_q.line),
+  .tokens_o        (),
+  .owners_o        (),
+  .write_valid_o   (),
+  .write_way_o     (),
+  .write_line_o    ()
+);
+
+bind bhr_home_agent bhr_formal_home_acct u_formal_acct (
+  .ret_valid_i(ra_valid_q),
+  .ret_hdr_i  (ra_q.hdr),
+  .rep_valid_i(rep_valid_q),
+  .rep_error_i(rep_error_q),
+  .rep_user_i (rep_user_q),
+  .rep_line_i (rd_line_q[rep_idx_q]),
+  .tokens_o   (),
+  .owners_o   ()
+);
+
+bind bhr_home_write bhr_formal_write_acct #(
+  .Entries(Entries)
+) u_formal_acct (
+  .state_i (state_q),
+  .line_i  (line_q),
+  .user_i  (user_q),
+  .tokens_o(),
+  .owners_o()
+);
+
+bind bhr_ptable bhr_formal_pers_acct u_formal_acct (
+  .active_i(own_state_q != OWN_IDLE),
+  .active_o()
+);

@@ -237,7 +237,8 @@ module bhr_fe_park
         end else if (issue_here) begin
           state_q[i] <= SLOT_ISSUED;
         end else if (repoint_here) begin
-          state_q[i] <= SLOT_WAIT;
+          // The MSHR may retire in this very cycle
+          state_q[i] <= wakes(PARK_ON_MSHR, presult_mshr_i) ? SLOT_READY : SLOT_WAIT;
           cause_q[i] <= PARK_ON_MSHR;
           mshr_q[i]  <= presult_mshr_i;
         end else if (line_wake_here) begin

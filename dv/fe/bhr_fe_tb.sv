@@ -64,6 +64,8 @@ module bhr_fe_tb;
     int mshr;
     longint unsigned age;
     bit woken;
+    // Woken since it last parked; a re-point can race with the issue stage, so it stays set
+    bit ever_woken;
     bit issued;
     bit hold;
   } parked_t;
@@ -295,6 +297,21 @@ module bhr_fe_tb;
     return data;
   endfunction
 
+  // Operation with every field cleared
+  function automatic op_t blank_op();
+    op_t op;
+    op.src = SRC_NONE;
+    op.req = '0;
+    op.line = '0;
+    op.slot = '0;
+    op.hold = 1'b0;
+    op.respond = 1'b0;
+    op.stay = 1'b0;
+    op.store_done = 1'b0;
+    op.error = 1'b0;
+    return op;
+  endfunction
+
   // Reference rule for malformed requests
   function automatic bit is_malformed(xbar_req_t req);
     if (req.op > OP_ACQUIRE || req.scope == 2'd3) return 1'b1;
@@ -496,6 +513,7 @@ module bhr_fe_tb;
           (retire && parked[id].cause == PARK_ANY_MSHR) ||
           (wcb_event && parked[id].cause == PARK_ON_WCB)) begin
         parked[id].woken = 1'b1;
+        parked[id].ever_woken = 1'b1;
       end
     end
   endfunction
@@ -752,6 +770,7 @@ module bhr_fe_tb;
               mshr: cause_mshr,
               age: age_next++,
               woken: 0,
+              ever_woken: 0,
               issued: 0,
               hold: 0
           };
@@ -759,6 +778,7 @@ module bhr_fe_tb;
                                 cause == PARK_ANY_MSHR)) ||
               (wcb_event && cause == PARK_ON_WCB)) begin
             parked[op.req.req.id].woken = 1'b1;
+            parked[op.req.req.id].ever_woken = 1'b1;
           end
           n_parked++;
           expect_true($sformatf("more than %0d requests of a line parked", ParkLineMax),
@@ -784,6 +804,7 @@ module bhr_fe_tb;
           parked[op.req.req.id].woken =
               (retire_valid && ((cause == PARK_ON_MSHR && retire_slot == cause_mshr) ||
                                 cause == PARK_ANY_MSHR)) || (wcb_event && cause == PARK_ON_WCB);
+          parked[op.req.req.id].ever_woken = parked[op.req.req.id].woken;
         end
         // Re-point the other waiting requests of the line, or wake them when it leaves with no
         // MSHR to wait for
@@ -796,6 +817,7 @@ module bhr_fe_tb;
               parked[id].woken = 1'b0;
             end else if (serve) begin
               parked[id].woken = 1'b1;
+              parked[id].ever_woken = 1'b1;
             end
           end
         end
@@ -826,7 +848,7 @@ module bhr_fe_tb;
 
     // P0: pick a source that holds a response slot
     if (rslot_avail && $urandom_range(99) < pipe_ready_rate) begin
-      op = '{default: '0};
+      op = blank_op();
       op.src = SRC_NONE;
       if (target_queue.size() != 0) begin
         op.src = SRC_TARGET;
@@ -858,7 +880,7 @@ module bhr_fe_tb;
       end
       stage[0] = op;
     end else begin
-      stage[0] = '{default: '0};
+      stage[0] = blank_op();
       stage[0].src = SRC_NONE;
     end
 
@@ -914,6 +936,12 @@ module bhr_fe_tb;
     if (op.hold) begin
       n_hold_replay++;
       expect_true($sformatf("hold replay of id %0d outside a round", id), hold_mshr >= 0);
+      if (!(hold_replayed.size() < hold_group.size() && hold_group[hold_replayed.size()] == id))
+      begin
+        $display("  round on mshr %0d: group %p, replayed %p", hold_mshr, hold_group,
+                 hold_replayed);
+        dump_state();
+      end
       expect_true(
           $sformatf("hold replay of id %0d out of order", id),
           hold_replayed.size() < hold_group.size() && hold_group[hold_replayed.size()] == id);
@@ -922,14 +950,15 @@ module bhr_fe_tb;
       line_parked(parked[id].line, ids);
       expect_true($sformatf("replay of id %0d overtakes an older request of its line", id),
                   ids.size() != 0 && ids[0] == id);
-      expect_true($sformatf("replay of id %0d that was never woken", id), parked[id].woken);
+      expect_true($sformatf("replay of id %0d that was never woken", id), parked[id].ever_woken);
     end
     parked[id].issued = 1'b1;
-    parked[id].woken  = 1'b0;
+    parked[id].woken = 1'b0;
+    parked[id].ever_woken = 1'b0;
   endfunction
 
   // Print the replay queue and the models when the test stalls
-  task automatic dump_state();
+  function automatic void dump_state();
     for (int i = 0; i < int'(ParkEntries); i++) begin
       if (dut.u_park.valid_q[i]) begin
         $display("  slot %0d: id %0d line %0h state %0d cause %0d mshr %0d hold %b", i,
@@ -949,7 +978,7 @@ module bhr_fe_tb;
     end
     $display("  queue %0d, xreq_valid %b, preplay_valid %b, hold_mshr %0d", dut.queue_cnt_q,
              xreq_valid, preplay_valid, hold_mshr);
-  endtask
+  endfunction
 
   // Reset every model
   task automatic reset_models();
@@ -970,7 +999,7 @@ module bhr_fe_tb;
       wcb[e].acks.delete();
     end
     foreach (stage[i]) begin
-      stage[i] = '{default: '0};
+      stage[i] = blank_op();
       stage[i].src = SRC_NONE;
     end
     hold_mshr = -1;

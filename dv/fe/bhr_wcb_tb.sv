@@ -236,11 +236,32 @@ module bhr_wcb_tb;
     end
   endfunction
 
+  // Operation with every field cleared
+  function automatic op_t blank_op();
+    op_t op;
+    op.kind = OP_NONE;
+    op.line = '0;
+    op.sector = 1'b0;
+    op.mask = '0;
+    op.data = '0;
+    op.device = 1'b0;
+    op.id = '0;
+    op.drain_idx = '0;
+    op.outcome = DRAIN_FREE;
+    op.merged = 1'b0;
+    op.read = 1'b0;
+    foreach (op.expect_data[b]) begin
+      op.expect_data[b] = '0;
+      op.expect_mask[b] = 1'b0;
+    end
+    return op;
+  endfunction
+
   // New operation for P0
   function automatic op_t random_op();
     op_t op;
     int unsigned roll;
-    op = '{default: '0};
+    op = blank_op();
     op.kind = OP_NONE;
     op.line = lines[$urandom_range(NumLines-1)];
     op.sector = 1'($urandom);
@@ -378,7 +399,7 @@ module bhr_wcb_tb;
     stage[3] = stage[2];
     stage[2] = stage[1];
     stage[1] = stage[0];
-    stage[0] = '{default: '0};
+    stage[0] = blank_op();
     stage[0].kind = OP_NONE;
 
     // P3: merge data and forwarded row
@@ -608,7 +629,7 @@ module bhr_wcb_tb;
       model[i].releasing = 1'b0;
     end
     foreach (stage[i]) begin
-      stage[i] = '{default: '0};
+      stage[i] = blank_op();
       stage[i].kind = OP_NONE;
     end
     foreach (lines[i]) begin

@@ -59,6 +59,8 @@ module bhr_snoop_tb;
   bit writes_on;
   int unsigned phase;
   int unsigned serial;
+  int unsigned decisions;
+  int unsigned head_writes;
 
   task automatic fail(string what);
     errors++;
@@ -67,21 +69,33 @@ module bhr_snoop_tb;
     end
   endtask
 
-  function automatic bit reply_empty(ring_req_msg_t msg);
+  // Reply of the duplicate tags, optionally with this cycle's write already in them
+  function automatic bit reply_empty_now(ring_req_msg_t msg, bit with_write);
     set_t set;
+    dup_tag_t value;
+    bit known;
     set = set_index(msg.line);
     for (int unsigned way = 0; way < Ways; way++) begin
-      if (!ref_known[set][way]) begin
+      value = ref_tag[set][way];
+      known = ref_known[set][way];
+      if (with_write && dtag_wr_valid && dtag_wr_set == set && dtag_wr_way == way_t'(way)) begin
+        value = dtag_wr;
+        known = 1'b1;
+      end
+      if (!known) begin
         return 1'b0;
       end
-      if (ref_tag[set][way].partial_tag == dup_partial(
+      if (value.partial_tag == dup_partial(
               line_tag(msg.line)
-          ) && ref_tag[set][way].tokens != 0 &&
-              (msg.kind == REQ_GETX || ref_tag[set][way].owner)) begin
+          ) && value.tokens != 0 && (msg.kind == REQ_GETX || value.owner)) begin
         return 1'b0;
       end
     end
     return 1'b1;
+  endfunction
+
+  function automatic bit reply_empty(ring_req_msg_t msg);
+    return reply_empty_now(msg, 1'b0);
   endfunction
 
   initial begin
@@ -179,7 +193,8 @@ module bhr_snoop_tb;
       drain();
     end
 
-    if (drops < 100 || bypasses < 100 || forced_drops < 50 || delivered < 1000) begin
+    if (drops < 100 || bypasses < 100 || forced_drops < 50 || delivered < 1000 || decisions < 500)
+    begin
       fail($sformatf(
            "weak stimulus: drops %0d bypasses %0d checked drops %0d delivered %0d",
            drops,
@@ -190,6 +205,8 @@ module bhr_snoop_tb;
     end
     $display("snoop: %0d delivered, %0d bypassed, %0d dropped, %0d drops required", delivered,
              bypasses, drops, forced_drops);
+    $display("snoop: %0d filter decisions checked, %0d writes aimed at the queue head", decisions,
+             head_writes);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
@@ -234,6 +251,15 @@ module bhr_snoop_tb;
     dtag_wr_valid = 1'b0;
     if (writes_on && $urandom_range(0, 3) == 0) begin
       pick = $urandom_range(0, PoolLines - 1);
+      // Often aim at the line about to leave the queue, so writes meet the filter's read
+      if (dut.count_q != 0 && $urandom_range(0, 1) == 0) begin
+        for (int i = 0; i < PoolLines; i++) begin
+          if (pool[i] == dut.queue_q[dut.head_q].line) begin
+            pick = i;
+          end
+        end
+        head_writes++;
+      end
       value.partial_tag = dup_partial(line_tag(pool[pick]));
       value.tokens = token_cnt_t'($urandom_range(0, 1) == 0 ? 0 : $urandom_range(1, Tokens));
       value.owner = (value.tokens != 0) && ($urandom_range(0, 1) == 0);
@@ -251,6 +277,18 @@ module bhr_snoop_tb;
       pending[i].always_empty &= empty_now;
       if (dtag_wr_valid || phase == 0) begin
         pending[i].quiet = 1'b0;
+      end
+    end
+
+    // The filter decides on the tags as written up to its own cycle
+    if (dut.filter_valid_q && dut.filter_first_q && dut.filter_on_q) begin
+      decisions++;
+      if (dut.filter_drop !== reply_empty_now(dut.filter_msg_q, 1'b1)) begin
+        fail($sformatf(
+             "filter drop %0b for line %h disagrees with the tags",
+             dut.filter_drop,
+             dut.filter_msg_q.line
+             ));
       end
     end
 

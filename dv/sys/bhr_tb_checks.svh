@@ -44,8 +44,10 @@
     if (f.hdr.count > Tokens) begin
       tb_fail($sformatf("%s: TOK for line %h carries %0d tokens", where, f.hdr.line, f.hdr.count));
     end
-    if (f.hdr.owner && !f.hdr.has_data) begin
-      tb_fail($sformatf("%s: owner token for line %h travels without data", where, f.hdr.line));
+    // A clean owner may go back to the home without data, because memory's copy is current
+    if (f.hdr.owner && !f.hdr.has_data && (f.hdr.agent == AGENT_CACHE || f.hdr.dirty)) begin
+      tb_fail($sformatf("%s: owner token for line %h travels to slice %0d without data", where,
+                        f.hdr.line, f.hdr.dest));
     end
     if (f.hdr.owner && f.hdr.count == '0) begin
       tb_fail($sformatf("%s: owner token for line %h with a count of 0", where, f.hdr.line));

@@ -22,6 +22,33 @@
     if (value > limit) tb_fail($sformatf("%s is %0d, above the limit of %0d", name, value, limit));
   endfunction
 
+  // Print the spread of latencies and the slowest request of a list
+  function automatic void report_latencies(string what, ref bhr_tb_txn list[$]);
+    longint worst;
+    longint total;
+    int slowest;
+    int over;
+    worst = -1;
+    total = 0;
+    slowest = 0;
+    over = 0;
+    foreach (list[i]) begin
+      total += list[i].latency();
+      if (list[i].latency() > 2000) over++;
+      if (list[i].latency() > worst) begin
+        worst = list[i].latency();
+        slowest = i;
+      end
+    end
+    if (list.size() == 0) return;
+    $display("NOTE %s: %0d requests, mean latency %0d, worst %0d, %0d over 2000 cycles", what,
+             list.size(), total / list.size(), worst, over);
+    $display("NOTE   slowest: op %0d scope %0d from chiplet %0d, address %h, accepted at %0d",
+             list[slowest].req.op, list[slowest].req.scope, list[slowest].chiplet,
+             list[slowest].req.addr, list[slowest].t_accept[0] >= 0 ? list[slowest].t_accept[0] :
+             list[slowest].t_accept[1]);
+  endfunction
+
   // A test that expected model checks and got none has checked nothing
   function automatic void expect_checks(int unsigned minimum);
     if (model_checks < minimum) begin
@@ -216,6 +243,7 @@
     end
     $display("[%0d] %0d loads to distinct lines queued at slice 0", tb_cycle, list.size());
     wait_all(list);
+    report_latencies("independent misses", list);
     $display("[%0d] done, at most %0d outstanding at slice 0", tb_cycle, max_outstanding[0]);
     if (max_outstanding[0] <= NumMshrs) begin
       $display("NOTE slice 0 never held more than %0d requests", max_outstanding[0]);
@@ -522,7 +550,7 @@
         flag_line = find_line((parity / 2) + 2 * ((k + 1) % 4), -1, 64'h90000 + 1024 * (4 * parity + k));
         $display("[%0d] message passing %0d -> %0d, data home %0d, flag home %0d", tb_cycle,
                  pairs[k][0], pairs[k][1], home_slice(data_line), home_slice(flag_line));
-        litmus_pair(pairs[k][0], pairs[k][1], data_line, flag_line, 3);
+        litmus_pair(pairs[k][0], pairs[k][1], data_line, flag_line, 2);
       end
     end
     expect_checks(32);
@@ -549,6 +577,7 @@
     wait_all(list);
     worst = 0;
     foreach (list[i]) if (list[i].latency() > worst) worst = list[i].latency();
+    report_latencies("read hit", list);
     first = list[0].t_accept[0];
     last = list[$].t_accept[0];
     measure("read_hit_latency", worst, 8);
@@ -651,6 +680,16 @@
         end
       end
     join
+    begin
+      bhr_tb_txn hot_txns[$];
+      bhr_tb_txn cold_txns[$];
+      foreach (all[i]) begin
+        if (all[i].stream == 9) cold_txns.push_back(all[i]);
+        else hot_txns.push_back(all[i]);
+      end
+      report_latencies("hot line requests", hot_txns);
+      report_latencies("background misses", cold_txns);
+    end
     worst = 0;
     foreach (all[i]) if (all[i].latency() > worst) worst = all[i].latency();
     measure(name, worst, limit);

@@ -222,7 +222,7 @@ module bhr_pipe_decide
     end
   end
 
-  // Victim write-back carries data only when it holds the owner token and is dirty
+  // The owner token always travels with the data, dirty or clean
   always_comb begin
     victim_hdr = '0;
     victim_hdr.kind = RSP_TOK;
@@ -233,7 +233,7 @@ module bhr_pipe_decide
     victim_hdr.count = victim_entry.tokens;
     victim_hdr.owner = victim_entry.owner;
     victim_hdr.dirty = victim_entry.owner && victim_entry.dirty;
-    victim_hdr.has_data = victim_entry.owner && victim_entry.dirty;
+    victim_hdr.has_data = victim_entry.owner;
   end
 
   // Token absorption into the MSHR's way, the line's way or a free way

@@ -599,7 +599,7 @@
     end
     if (!home && pkt.hdr.agent != AGENT_CACHE) fail("cache reply not addressed to a cache");
     if (pkt.hdr.owner && out_own[lno]) fail("slice sends an owner token it cannot hold");
-    if (pkt.hdr.owner && !pkt.hdr.has_data && (pkt.hdr.dirty || !home)) begin
+    if (pkt.hdr.owner && !pkt.hdr.has_data) begin
       fail("owner token leaves without data");
     end
     if (pkt.hdr.dirty && !pkt.hdr.owner) fail("dirty flag without the owner");
@@ -611,6 +611,7 @@
     if (out_tok[lno] + in_flight_tok[lno] > Tokens) fail($sformatf("line %0d has more than T tokens", lno));
     if (pkt.hdr.owner) begin
       out_own[lno] = 1;
+      if (!pkt.hdr.dirty && pkt.data !== glob[lno]) fail("clean owner data differs from memory");
       if (pkt.hdr.has_data) glob[lno] = pkt.data;
     end
   endtask

@@ -34,6 +34,7 @@ module bhr_fe_tb;
     bit lost;
     longint unsigned visible_cycle;
     int gen;
+    bit parked;
   } store_info_t;
 
   // Operation in the pipeline model
@@ -401,7 +402,8 @@ module bhr_fe_tb;
           visible: 1'b0,
           lost: 1'b0,
           visible_cycle: 0,
-          gen: -1
+          gen: -1,
+          parked: 1'b0
       };
     end
     outstanding[req.id] = info;
@@ -414,6 +416,7 @@ module bhr_fe_tb;
     int unsigned latency;
     bit lost;
     bit waited;
+    bit waited_parked;
     answered++;
     if (!outstanding.exists(rsp.id)) begin
       fail($sformatf("response for id %0d that is not outstanding", rsp.id));
@@ -436,19 +439,24 @@ module bhr_fe_tb;
       end
       K_RELEASE: begin
         // Every store accepted before the release must be visible
-        lost   = 1'b0;
+        lost = 1'b0;
         waited = 1'b0;
+        waited_parked = 1'b0;
         foreach (stores[s]) begin
           if (s < info.seq) begin
             if (!stores[s].visible) begin
               fail($sformatf("release id %0d answered before store %0d is visible", rsp.id, s));
             end else begin
               if (stores[s].lost && stores[s].visible_cycle > info.accept_cycle) lost = 1'b1;
-              if (stores[s].visible_cycle >= info.accept_cycle) waited = 1'b1;
+              if (stores[s].visible_cycle >= info.accept_cycle) begin
+                waited = 1'b1;
+                if (stores[s].parked) waited_parked = 1'b1;
+              end
             end
           end
         end
         if (waited) n_release_wait++;
+        if (waited_parked) n_release_parked++;
         expect_true($sformatf("release id %0d answered out of order", rsp.id),
                     release_order.size() != 0 && release_order[0] == info.seq);
         if (release_order.size() != 0) void'(release_order.pop_front());
@@ -781,6 +789,9 @@ module bhr_fe_tb;
             parked[op.req.req.id].ever_woken = 1'b1;
           end
           n_parked++;
+          if (op.req.req.op == OP_STORE && stores.exists(outstanding[op.req.req.id].seq)) begin
+            stores[outstanding[op.req.req.id].seq].parked = 1'b1;
+          end
           expect_true($sformatf("more than %0d requests of a line parked", ParkLineMax),
                       count_parked(op.line) <= ParkLineMax);
         end
@@ -1248,8 +1259,10 @@ module bhr_fe_tb;
 
     $display("parked %0d, replays %0d, hold rounds %0d, hold replays %0d, retire wakes %0d",
              n_parked, n_replay, n_hold_round, n_hold_replay, n_retire_wake);
-    $display("releases that waited %0d, with a lost store %0d, line limit cycles %0d",
-             n_release_wait, n_release_error, n_line_limit);
+    $display("releases that waited %0d (for a parked store %0d), with a lost store %0d",
+             n_release_wait, n_release_parked, n_release_error);
+    $display("line limit cycles %0d, longest side answer %0d cycles", n_line_limit,
+             max_side_latency);
     $display("side answers %0d (malformed %0d), response stalls %0d", n_side, n_malformed,
              n_rsp_stall);
     if (test_name == "park") begin
@@ -1258,7 +1271,8 @@ module bhr_fe_tb;
           n_hold_round != 0 && n_hold_replay != 0 && n_retire_wake != 0 && n_line_limit != 0);
     end
     if (test_name == "release") begin
-      expect_true("release cases not reached", n_release_wait != 0 && n_release_error != 0);
+      expect_true("release cases not reached",
+                  n_release_wait != 0 && n_release_parked != 0 && n_release_error != 0);
     end
     if (test_name == "side") begin
       expect_true("side cases not reached", n_side >= 9 && n_malformed >= 5);

@@ -69,7 +69,7 @@ module bhr_fe_release
     return (int'(ptr) == int'(Depth) - 1) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Count stores of each epoch from acceptance to completion
+  // Count stores of each epoch from decode to completion; decode keeps acceptance order
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       store_cnt_d[e] = store_cnt_q[e] + store_cnt_t'(store_valid_i && (epoch_q == 1'(e))) -

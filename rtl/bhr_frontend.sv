@@ -417,7 +417,7 @@ module bhr_frontend
   );
 
   // Side answers: completed releases first, then the decoded request. When the queue is empty
-  // the oldest new answer goes straight to the arbiter, to keep the side path at three cycles.
+  // the oldest new answer goes straight to the arbiter, so it leaves two cycles after acceptance.
   assign ans_ready = (int'(side_cnt_q) < int'(SideDepth));
   assign side_from_queue = (side_cnt_q != '0);
   assign side_from_ans = !side_from_queue && ans_valid;

@@ -179,8 +179,8 @@ pipeline, parked behind a miss or buffered. With no such store, the release is a
 read error.
 
 A request is malformed when ``op`` is not one of the five operations, ``scope`` is 3, an atomic
-is misaligned, or an atomic arrives while atomics are not built or disabled in ``CTRL``. It gets
-an error response and has no other effect.
+is misaligned or names an unknown operation, or an atomic arrives while atomics are not built
+or disabled in ``CTRL``. It gets an error response and has no other effect.
 
 Routing rules for the crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

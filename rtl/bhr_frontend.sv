@@ -137,6 +137,7 @@ module bhr_frontend
   logic scope_known;
   logic amo_misaligned;
   logic malformed;
+  logic amo_known;
   logic to_side;
   logic to_release;
   logic to_pipe;
@@ -265,8 +266,10 @@ module bhr_frontend
     end else begin
       amo_misaligned = (head.addr[1:0] != 2'b0);
     end
+    amo_known = (head.amo_op <= AMO_CAS);
     malformed = !op_known || !scope_known ||
-        ((head.op == OP_ATOMIC) && (!ATOMICS_EN || !cfg_i.atomics_en || amo_misaligned));
+        ((head.op == OP_ATOMIC) &&
+         (!ATOMICS_EN || !cfg_i.atomics_en || amo_misaligned || !amo_known));
     to_side = malformed || (head.op == OP_ACQUIRE) ||
         ((head.op == OP_RELEASE) && (head.scope != SCOPE_DEVICE));
     to_release = !malformed && (head.op == OP_RELEASE) && (head.scope == SCOPE_DEVICE);

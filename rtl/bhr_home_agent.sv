@@ -93,6 +93,10 @@ module bhr_home_agent
   localparam int unsigned ReadIdxW = $clog2(ReadEntries);
   localparam int unsigned WriteIdxW = $clog2(WriteEntries);
   localparam int unsigned ReadCntW = $clog2(ReadEntries + 1);
+  // Forward credits sit in the ring stop's home reply queue until used, so only a few are
+  // held, and takes always find room there
+  localparam int unsigned ForwardCredits = 2;
+  localparam int unsigned ForwardCntW = $clog2(NumSlices + 2);
   localparam logic [2:0] BurstSize64 = 3'd6;
   localparam logic [1:0] BurstIncr = 2'b01;
 
@@ -173,6 +177,8 @@ module bhr_home_agent
   slice_mask_t ph_take_d;
   slice_mask_t ph_cancel_q;
   slice_mask_t ph_cancel_d;
+  slice_mask_t ph_winner_q;
+  slice_mask_t ph_winner_d;
 
   // Write path
   logic wr_alloc_valid;
@@ -388,11 +394,36 @@ module bhr_home_agent
   for (genvar e = 0; e < ReadEntries; e++) begin : g_rsv_want
     assign rs_read_want[e] = (rd_state_q[e] inside {RD_RESERVE_WAIT, RD_RESERVE_REPLY});
   end
-  assign rs_forward_want = ph_active_q & ~ph_credit_q
-                           & ~((rs_valid_q && rs_forward_q) ? slice_mask_t'(1) << rs_slice_q : '0);
+  // Reserve forward credits for winners only, up to the limit
+  logic [ForwardCntW-1:0] forward_held;
+
+  always_comb begin
+    forward_held = ForwardCntW'(rs_valid_q && rs_forward_q);
+    for (int s = 0; s < NumSlices; s++) begin
+      forward_held += ForwardCntW'(ph_credit_q[s]);
+    end
+  end
+
+  assign rs_forward_want = (forward_held < ForwardCntW'(ForwardCredits)) ?
+      (ph_winner_q & ~ph_credit_q & ~ph_cancel_q) : '0;
 
   assign rs_fire = rs_valid_q && rsv_ready_i;
-  assign rs_pick_read = lowest_read(rs_read_want);
+
+  // Rotate among takes, starting after the last one served, so none waits forever
+  read_idx_t  rs_last_read_q;
+  read_mask_t rs_read_after;
+  read_idx_t  rs_pick_after;
+  read_idx_t  rs_pick_first;
+
+  always_comb begin
+    for (int e = 0; e < ReadEntries; e++) begin
+      rs_read_after[e] = rs_read_want[e] && (read_idx_t'(e) > rs_last_read_q);
+    end
+  end
+
+  assign rs_pick_after = lowest_read(rs_read_after);
+  assign rs_pick_first = lowest_read(rs_read_want);
+  assign rs_pick_read = (rs_read_after != '0) ? rs_pick_after : rs_pick_first;
   assign rs_pick_slice = lowest_slice(rs_forward_want);
   assign rs_pick_forward = (rs_forward_want != '0) && (rs_prefer_forward_q || (rs_read_want == '0));
   assign rs_load = !rs_valid_q && mem_ready_i && ((rs_read_want != '0) || (rs_forward_want != '0));
@@ -405,7 +436,11 @@ module bhr_home_agent
       rs_slice_q          <= '0;
       rs_dest_q           <= '0;
       rs_prefer_forward_q <= 1'b0;
+      rs_last_read_q      <= '0;
     end else begin
+      if (rs_load && !rs_pick_forward) begin
+        rs_last_read_q <= rs_pick_read;
+      end
       if (rs_load) begin
         rs_valid_q          <= 1'b1;
         rs_forward_q        <= rs_pick_forward;
@@ -724,7 +759,7 @@ module bhr_home_agent
     end
 
     if (rs_fire && rs_forward_q) begin
-      if (ph_active_q[rs_slice_q] && !deact_now[rs_slice_q]) begin
+      if (ph_winner_q[rs_slice_q] && !deact_now[rs_slice_q]) begin
         ph_credit_d[rs_slice_q] = 1'b1;
       end else begin
         ph_cancel_d[rs_slice_q] = 1'b1;
@@ -735,15 +770,28 @@ module bhr_home_agent
       ph_cancel_d[cancel_slice] = 1'b0;
     end
 
-    // Deactivation returns the unused credit
+    // Return an unused credit on deactivation, or when a lower slice wins the line
     for (int s = 0; s < NumSlices; s++) begin
       if (deact_now[s]) begin
         ph_act_pend_d[s] = 1'b0;
         ph_active_d[s]   = 1'b0;
         ph_take_d[s]     = 1'b0;
-        if (ph_credit_q[s] && !credit_used[s]) begin
-          ph_credit_d[s] = 1'b0;
-          ph_cancel_d[s] = 1'b1;
+      end
+      if ((deact_now[s] || !ph_winner_q[s]) && ph_credit_q[s] && !credit_used[s]) begin
+        ph_credit_d[s] = 1'b0;
+        ph_cancel_d[s] = 1'b1;
+      end
+    end
+  end
+
+  // Winner of each line among active entries: no lower slice active on the same line
+  always_comb begin
+    for (int s = 0; s < NumSlices; s++) begin
+      ph_winner_d[s] = ph_active_q[s] && pt_entries_i[s].valid;
+      for (int t = 0; t < s; t++) begin
+        if (ph_active_q[t] && pt_entries_i[t].valid
+            && (pt_entries_i[t].line == pt_entries_i[s].line)) begin
+          ph_winner_d[s] = 1'b0;
         end
       end
     end
@@ -756,12 +804,14 @@ module bhr_home_agent
       ph_credit_q   <= '0;
       ph_take_q     <= '0;
       ph_cancel_q   <= '0;
+      ph_winner_q   <= '0;
     end else begin
       ph_act_pend_q <= ph_act_pend_d;
       ph_active_q   <= ph_active_d;
       ph_credit_q   <= ph_credit_d;
       ph_take_q     <= ph_take_d;
       ph_cancel_q   <= ph_cancel_d;
+      ph_winner_q   <= ph_winner_d;
     end
   end
 
@@ -846,6 +896,7 @@ module bhr_home_agent
   `BHR_ASSERT(home_ar_entry, !ar_valid_q || (rd_state_q[ar_idx_q] == RD_READ), clk_i, rst_ni)
   `BHR_ASSERT(home_cancel_single, !(rs_fire && rs_forward_q && ph_cancel_q[rs_slice_q]), clk_i,
               rst_ni)
+  `BHR_ASSERT(home_forward_credits, forward_held <= ForwardCntW'(ForwardCredits), clk_i, rst_ni)
   `BHR_ASSERT(home_credit_single, (ph_credit_q & ph_cancel_q) == '0, clk_i, rst_ni)
 
   // Never more than T tokens in one message

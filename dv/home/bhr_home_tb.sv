@@ -204,7 +204,13 @@ module bhr_home_tb;
   longint unsigned credit_due[$];
   slice_id_t credit_dest[$];
 
-  assign rsv_ready = rsv_open_q && (credits_free_q[rsv_dest] > 0) && !rsv_blocked_q[rsv_dest];
+  // Slots of the ring stop's home reply queue, held from reservation until injection
+  int unsigned reply_slots = 4;
+  int unsigned slots_used_q;
+  longint unsigned slot_due[$];
+
+  assign rsv_ready = rsv_open_q && (credits_free_q[rsv_dest] > 0) && !rsv_blocked_q[rsv_dest]
+                     && (slots_used_q < reply_slots);
 
   // Driver queues
   ring_req_msg_t req_queue[$];
@@ -275,12 +281,16 @@ module bhr_home_tb;
 
   always @(posedge clk) begin
     int credits_next[NumSlices];
+    int unsigned slots_next;
     cycle++;
     credits_next = credits_free_q;
+    slots_next = slots_used_q;
     if (!rst_ni) begin
       for (int s = 0; s < NumSlices; s++) begin
         credits_next[s] = CreditsPerSource;
       end
+      slots_next = 0;
+      slot_due.delete();
     end else begin
       // Nothing moves before memory is ready
       if (!mem_ready && (req_ready || rsp_ready || rsv_valid || push_valid || axi_arvalid
@@ -303,6 +313,7 @@ module bhr_home_tb;
       if (rsv_valid && rsv_ready) begin
         credits_next[rsv_dest]--;
         reserved[rsv_dest]++;
+        slots_next++;
       end
       if (rsv_cancel) begin
         if (reserved[rsv_cancel_dest] == 0) begin
@@ -310,10 +321,16 @@ module bhr_home_tb;
         end else begin
           reserved[rsv_cancel_dest]--;
           credits_next[rsv_cancel_dest]++;
+          slots_next--;
         end
       end
       if (push_valid) begin
         observe_push(push);
+        slot_due.push_back(cycle + longint'($urandom_range(8, 1)));
+      end
+      while ((slot_due.size() > 0) && (slot_due[0] <= cycle)) begin
+        slots_next--;
+        void'(slot_due.pop_front());
       end
       while ((credit_due.size() > 0) && (credit_due[0] <= cycle)) begin
         credits_next[credit_dest[0]]++;
@@ -362,6 +379,7 @@ module bhr_home_tb;
       end
     end
     credits_free_q <= credits_next;
+    slots_used_q <= slots_next;
   end
 
   // Check one pushed packet and hand its tokens to the cache model
@@ -419,6 +437,9 @@ module bhr_home_tb;
     // Token messages
     if (header.error) begin
       error_toks++;
+      if (active[header.dest] && (active_line[header.dest] == header.line)) begin
+        persistent_error[header.dest] = 1'b1;
+      end
       if (!header.memory || (header.count != 0) || header.owner || header.has_data) begin
         fail("error TOK not memory's or not empty");
       end
@@ -1026,15 +1047,24 @@ module bhr_home_tb;
   endtask
 
   // Persistent requests of the random test
+  localparam int unsigned PersistentBound = 6000;
   slice_id_t active_line_slice[line_t];
-  int unsigned active_until[NumSlices];
+  line_t active_line[NumSlices];
+  int unsigned active_since[NumSlices];
   bit active[NumSlices];
+  bit persistent_error[NumSlices];
+  int unsigned persistents_done = 0;
+  int unsigned persistent_longest = 0;
 
   task automatic test_random(int unsigned cycles);
     $display("random: %0d cycles of mixed traffic", cycles);
     random_traffic(cycles);
-    $display("random: %0d requests, %0d returns, %0d memory TOKs, %0d MEMDONEs, %0d forwards, %0d error TOKs",
-             reqs_accepted, rsps_accepted, memory_toks, memdones, forwards, error_toks);
+    $display("random: %0d requests, %0d returns, %0d memory TOKs, %0d MEMDONEs, %0d forwards, %0d error TOKs, %0d persistent requests completed, the longest in %0d cycles",
+             reqs_accepted, rsps_accepted, memory_toks, memdones, forwards, error_toks,
+             persistents_done, persistent_longest);
+    if (persistents_done == 0) begin
+      fail("no persistent request completed");
+    end
   endtask
 
   // Requests, returns, writes and persistent requests at random, with backpressure and errors
@@ -1045,6 +1075,7 @@ module bhr_home_tb;
     rsv_open_percent = 70;
     for (int s = 0; s < NumSlices; s++) begin
       active[s] = 1'b0;
+      persistent_error[s] = 1'b0;
     end
     active_line_slice.delete();
     for (int unsigned c = 0; c < cycles; c++) begin
@@ -1057,7 +1088,8 @@ module bhr_home_tb;
       if ((choice < 6) && (req_queue.size() < 4)) begin
         send_req(($urandom_range(1) == 1) ? REQ_GETX : REQ_GETS, line, slice,
                  1'($urandom_range(1)));
-      end else if ((choice < 12) && (rsp_queue.size() < 4)) begin
+      end else if ((choice < 12) && (rsp_queue.size() < 4) && !(active[slice]
+                                                                && (active_line[slice] == line))) begin
         hold_t hold;
         hold = get_held(slice, line);
         if (hold.count == Tokens && hold.owner && ($urandom_range(1) == 1)) begin
@@ -1072,29 +1104,63 @@ module bhr_home_tb;
       end else if (choice == 12) begin
         if (!active[slice] && !active_line_slice.exists(line)) begin
           active[slice] = 1'b1;
+          active_line[slice] = line;
+          active_since[slice] = c;
+          persistent_error[slice] = 1'b0;
           active_line_slice[line] = slice;
-          active_until[slice] = c + $urandom_range(1500, 200);
           pact(slice, line);
         end
       end
+
+      // Other caches give up the line of a persistent request, as their forwards would
       for (int s = 0; s < NumSlices; s++) begin
-        if (active[s] && (c >= active_until[s])) begin
-          active[s] = 1'b0;
-          active_line_slice.delete(pt_entries[s].line);
-          pdeact(slice_id_t'(s));
+        if (active[s] && ($urandom_range(15) == 0) && (rsp_queue.size() < 4)) begin
+          int unsigned first;
+          first = $urandom_range(NumSlices - 1);
+          for (int n = 0; n < NumSlices; n++) begin
+            slice_id_t other;
+            other = slice_id_t'((first + n) % NumSlices);
+            if ((other != slice_id_t'(s)) && (get_held(other, active_line[s]).count > 0)) begin
+              return_all(other, active_line[s], 1'($urandom_range(1)));
+              break;
+            end
+          end
+        end
+      end
+
+      // A persistent request ends once it holds every token, or on a read error
+      for (int s = 0; s < NumSlices; s++) begin
+        if (active[s] && (c >= active_since[s] + 50)
+            && ((get_held(slice_id_t'(s), active_line[s]).count == Tokens)
+                || persistent_error[s])) begin
+          persistents_done++;
+          if (c - active_since[s] > persistent_longest) begin
+            persistent_longest = c - active_since[s];
+          end
+          end_persistent(slice_id_t'(s));
+        end else if (active[s] && (c >= active_since[s] + PersistentBound)) begin
+          fail($sformatf("persistent request of slice %0d for line %h incomplete after %0d cycles",
+                         s, active_line[s], PersistentBound));
+          end_persistent(slice_id_t'(s));
         end
       end
       tick();
     end
     for (int s = 0; s < NumSlices; s++) begin
       if (active[s]) begin
-        pdeact(slice_id_t'(s));
+        end_persistent(slice_id_t'(s));
       end
     end
     u_mem.stall_percent = 0;
     u_mem.read_error_percent = 0;
     u_mem.write_error_percent = 0;
     rsv_open_percent = 100;
+  endtask
+
+  task automatic end_persistent(slice_id_t slice);
+    active[slice] = 1'b0;
+    active_line_slice.delete(active_line[slice]);
+    pdeact(slice);
   endtask
 
   // Reset in mid-traffic: every model starts again from memory's state
@@ -1217,6 +1283,9 @@ module bhr_home_tb;
     if (!$value$plusargs("TEST=%s", test_name)) begin
       test_name = "basic";
     end
+    if (!$value$plusargs("REPLY_SLOTS=%d", reply_slots)) begin
+      reply_slots = 4;
+    end
     if (!$value$plusargs("CYCLES=%d", random_cycles)) begin
       random_cycles = 20000;
     end
@@ -1232,10 +1301,12 @@ module bhr_home_tb;
     pt_deact_slice = '0;
     for (int s = 0; s < NumSlices; s++) begin
       credits_free_q[s] = CreditsPerSource;
+      slots_used_q = 0;
       reserved[s] = 0;
       rsv_blocked_q[s] = 1'b0;
     end
-    $display("test %s: home slice %0d, %0d lines", test_name, HomeSlice, lines.size());
+    $display("test %s: home slice %0d, %0d lines, %0d reply slots", test_name, HomeSlice,
+             lines.size(), reply_slots);
     tick(5);
     rst_ni = 1'b1;
 

@@ -114,6 +114,7 @@ module bhr_mshr_entry
   logic in_treq_d;
   logic ticketed_q;
   logic ticketed_d;
+  logic escalated_q;
   logic armed_q;
   logic armed_d;
   logic memwait_q;
@@ -297,6 +298,10 @@ module bhr_mshr_entry
                 phase_d = PH_RETIRE;
               end else if (decision_i == DecideRehold) begin
                 phase_d = PH_HOLDQ;
+              end else if (escalated_q) begin
+                // The line was contended enough to need a persistent request, so go straight
+                // back to one rather than spend three timeouts on transient requests
+                phase_d = PH_ESC;
               end else begin
                 phase_d   = PH_SEND;
                 attempt_d = '0;
@@ -329,6 +334,7 @@ module bhr_mshr_entry
       error_q <= 1'b0;
       in_treq_q <= 1'b0;
       ticketed_q <= 1'b0;
+      escalated_q <= 1'b0;
       armed_q <= 1'b0;
       memwait_q <= 1'b0;
       expire_q <= 1'b0;
@@ -348,6 +354,7 @@ module bhr_mshr_entry
       error_q <= error_d;
       in_treq_q <= in_treq_d;
       ticketed_q <= ticketed_d && (phase_d == PH_ESC);
+      escalated_q <= (phase_d == PH_ESC) || (escalated_q && !alloc_i);
       armed_q <= armed_d;
       memwait_q <= memwait_d;
       expire_q <= hit_now;

@@ -170,6 +170,8 @@ module bhr_mshr_tb;
     bit persistent;
     bit escalated;
     int escalate_cycle;
+    bit was_escalated;
+    bit post_pending;
     // Transient request timing
     int attempt;
     bit waiting;
@@ -328,6 +330,15 @@ module bhr_mshr_tb;
       return model[idx].has_all;
     end
     return model[idx].has_read;
+  endfunction
+
+  function automatic bit outcome_owed(int idx);
+    foreach (model[idx].outstanding[k]) begin
+      if (model[idx].outstanding[k]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic int find_line(line_t line);
@@ -733,6 +744,7 @@ module bhr_mshr_tb;
       end
       model[idx].step = HS_NONE;
       model[idx].drain_cycle = cycle;
+      model[idx].post_pending = 1;
       // The pipeline reports the drain's pass too, as slot 0, and the file must ignore it
       done.due = cycle + 2;
       done.idx = idx;
@@ -879,6 +891,9 @@ module bhr_mshr_tb;
         if (permission(idx)) begin
           fail("new attempt while the line still has permission");
         end
+        if (model[idx].was_escalated) begin
+          fail($sformatf("transient restart of entry %0d after it escalated", idx));
+        end
         restarts++;
         model[idx].satisfied = 0;
       end
@@ -898,12 +913,38 @@ module bhr_mshr_tb;
   // Persistent slot: the oldest escalated entry first
   task automatic check_persistent();
     int head;
+    bit all_served;
+    bit need_write_now;
+    bit held;
+    // Infer the end-of-hold decision: the cycle after the drain once no outcome is owed
+    for (int i = 0; i < NumMshrs; i++) begin
+      if (model[i].live && model[i].post_pending && cycle >= model[i].drain_cycle + 1
+          && !outcome_owed(
+              i
+          )) begin
+        model[i].post_pending = 0;
+        all_served = !(tgt_valid && tgt_idx == i);
+        foreach (model[i].targets[k]) begin
+          all_served &= model[i].served[k];
+        end
+        need_write_now = model[i].need == NEED_WRITE || (need_write_valid && need_write_idx == i);
+        held = need_write_now ? model[i].has_all : model[i].has_read;
+        if (!model[i].error && !held && model[i].was_escalated) begin
+          // A line that needed a persistent request goes straight back to one
+          model[i].escalated = 1;
+          model[i].escalate_cycle = cycle + 1;
+          model[i].satisfied = 0;
+          restarts++;
+        end
+      end
+    end
     // Entries whose third attempt ran out escalate two cycles later, allocated ones at once,
     // and entries escalating together queue in index order
     for (int i = 0; i < NumMshrs; i++) begin
       if (model[i].live && model[i].waiting && model[i].attempt == MaxRetries && !model[i].paused
           && cycle == model[i].expiry + 2 && !model[i].satisfied) begin
         model[i].escalated = 1;
+        model[i].was_escalated = 1;
         model[i].escalate_cycle = cycle;
         model[i].waiting = 0;
       end
@@ -983,6 +1024,7 @@ module bhr_mshr_tb;
       free_at_alloc[idx] = !treq_valid || treq_ready;
       if (alloc_escalate) begin
         model[idx].escalated = 1;
+        model[idx].was_escalated = 1;
         model[idx].escalate_cycle = cycle + 1;
       end
       if (!alloc_escalate && !pred_lkp_valid) begin
@@ -1365,6 +1407,31 @@ module bhr_mshr_tb;
     if (restarts == 0) begin
       fail("no new attempt after the permission was lost");
     end
+
+    // Permission lost after a persistent request: straight back to a persistent request
+    $display("mshr: hold, permission lost after a persistent request");
+    serve_pct = 0;
+    line = random_line();
+    do_alloc(line, NEED_READ, 1, 1, idx);
+    while (!model[idx].persistent) begin
+      step();
+    end
+    give_state(idx, Tokens, 1);
+    while (model[idx].holds == 0 || model[idx].step != HS_NONE) begin
+      step();
+    end
+    give_state(idx, 0, 0);
+    serve_pct = 100;
+    when = cycle;
+    while (!(pers_req_valid && pers_req_line == line) && cycle < when + 100) begin
+      step();
+    end
+    if (!(pers_req_valid && pers_req_line == line)) begin
+      fail("no persistent request after the permission was lost");
+    end
+    run(4);
+    give_state(idx, Tokens, 1);
+    wait_retired(idx, 300);
 
     // A store parks behind a read miss: the need becomes write
     $display("mshr: hold, need raised to write");

@@ -101,7 +101,7 @@ module bhr_mshr_file
     output logic [MshrIdxW:0] busy_count_o
 );
 
-  // The time base wraps; a deadline is always less than one wrap ahead
+  // The time base wraps, and a deadline is never a whole wrap ahead
   localparam int unsigned TimeW = TimeoutW + 1;
   localparam int unsigned LfsrW = 32;
   localparam int unsigned TargetDepth = NumMshrs * TargetsPerMshr;
@@ -476,7 +476,7 @@ module bhr_mshr_file
   end
 
   // Take an outcome for a target replayed by the hold, or for the first target answered by the
-  // fill in the cycle it was offered; any other report, such as one for a drain, is ignored
+  // fill in the cycle it was offered. Any other report, such as one for a drain, is ignored.
   assign bypass_report = first_valid_q && (first_idx_q == hold_done_idx_i)
       && (hold_done_slot_i == '0);
 

@@ -139,7 +139,6 @@ module bhr_mshr_tb;
       .busy_count_o        (busy_count)
   );
 
-  // ---------------------------------------------------------------------------------------------
   // Reference model of the entries, written from the interface rules
   typedef enum int {
     HS_NONE,
@@ -381,7 +380,6 @@ module bhr_mshr_tb;
     return value;
   endfunction
 
-  // ---------------------------------------------------------------------------------------------
   // Clock, reset and watchdog
   initial begin
     clk = 1'b0;
@@ -501,7 +499,6 @@ module bhr_mshr_tb;
     pers_req_ready = !pers_active && ($urandom_range(0, 99) < pers_ready_pct);
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // Checks and model updates for one cycle
   task automatic observe();
     check_status();
@@ -1105,7 +1102,6 @@ module bhr_mshr_tb;
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // Scenario helpers
   task automatic do_alloc(line_t line, need_e need, bit escalate, bit with_target,
                           output mshr_idx_t idx);
@@ -1173,7 +1169,6 @@ module bhr_mshr_tb;
     end
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   // Scenarios
 
   // Exact timer, backoff, retry and escalation timing for one entry at a time
@@ -1671,7 +1666,6 @@ module bhr_mshr_tb;
     settle(5000);
   endtask
 
-  // ---------------------------------------------------------------------------------------------
   initial begin
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "random";

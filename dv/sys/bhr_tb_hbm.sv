@@ -318,6 +318,9 @@ module bhr_tb_hbm
           rd = do_read(p);
           if (p == 0) read_q0.push_back(rd);
           else read_q1.push_back(rd);
+          if (read_q0.size() + read_q1.size() > stat_reads_in_flight) begin
+            stat_reads_in_flight = read_q0.size() + read_q1.size();
+          end
         end
         if (awvalid_i[p] && awready_o[p]) begin
           aw.id = awid_i[p];

@@ -83,6 +83,7 @@ package bhr_tb_pkg;
   int unsigned stat_token_only;
   int unsigned stat_read_errors;
   int unsigned stat_write_errors;
+  int unsigned stat_reads_in_flight;
 
   // Time and error count
   longint unsigned tb_cycle;

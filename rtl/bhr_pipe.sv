@@ -254,7 +254,6 @@ module bhr_pipe
   act_t p4_act_q;
 
   // P0
-  logic tags_ready;
   logic sel_valid;
   pipe_src_e sel_src;
   logic sel_replay;
@@ -338,7 +337,6 @@ module bhr_pipe
   bhr_pipe_arb u_arb (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .ready_i        (tags_ready),
       .rsp_valid_i    (rsp_valid_i),
       .rsp_kind_i     (rsp_i.hdr.kind),
       .rsp_has_data_i (rsp_i.hdr.has_data),
@@ -479,7 +477,6 @@ module bhr_pipe
   bhr_tag_array u_tags (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .ready_o     (tags_ready),
       .rd_valid_i  (sel_valid),
       .rd_set_i    (p0_set),
       .rd_entries_o(p1_entries),

@@ -9,7 +9,6 @@ module bhr_pipe_arb
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic ready_i,
 
     // Ring responses
     input logic           rsp_valid_i,
@@ -171,7 +170,6 @@ module bhr_pipe_arb
     reserves_rmw[REQ_PHOLD] = (preplay_op_i == OP_ATOMIC);
 
     needs_crsv[REQ_PFWD] = 1'b1;
-    needs_crsv[REQ_SNP] = 1'b1;
 
     needs_evq[REQ_DRAIN] = 1'b1;
     reserves_rmw[REQ_DRAIN] = 1'b1;
@@ -218,14 +216,13 @@ module bhr_pipe_arb
   // A request is eligible when every resource it can need is held
   always_comb begin
     for (int unsigned req = 0; req < NumReq; req++) begin
-      eligible[req] = ready_i && valid[req] && !blocked[req] &&
+      eligible[req] = valid[req] && !blocked[req] &&
                       (!uses_data[req] || !p2_rmw_i) &&
                       (!needs_rslot[req] || rslot_avail_i) &&
                       (!needs_evq[req] || evq_ready_i) &&
                       (!needs_crsv[req] || crsv_ready_i);
     end
     eligible[REQ_PFWD] = eligible[REQ_PFWD] && !crsv_for_snp;
-    eligible[REQ_SNP]  = eligible[REQ_SNP] && crsv_for_snp;
     // The fill bypass reports its target at P3, where a hold replay would report at P2
     eligible[REQ_HOLD] = eligible[REQ_HOLD] && !(p1_valid_i && p1_bypass_i);
   end
@@ -326,7 +323,9 @@ module bhr_pipe_arb
   end
 
   assign rslot_rsv_o = |(grant & (needs_rslot | wants_rslot)) && rslot_avail_i;
-  assign crsv_valid_o = |(grant & needs_crsv);
+  // A snoop takes a reply credit when one is free and is dropped at P2 if it needed one and had
+  // none, so that a snoop never waits on a credit and a full snoop queue never holds up the ring
+  assign crsv_valid_o = |(grant & needs_crsv) || (grant[REQ_SNP] && crsv_for_snp && crsv_ready_i);
   assign evq_rsv_valid_o = |(grant & needs_evq);
   assign rmw_o = |(grant & reserves_rmw);
 

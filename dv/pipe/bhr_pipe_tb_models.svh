@@ -676,8 +676,16 @@
     if (n_preplay_hs) $display("%0d replay slot %0d hold %0d op %0d", now, preplay_slot, preplay_hold, preplay.req.op);
     if (n_xreq_hs) $display("%0d xreq id %0d op %0d line %0h", now, xreq.req.id, xreq.req.op, addr_line(xreq.req.addr));
     if (s.prsp_valid) $display("%0d prsp id %0d", now, s.prsp.id);
+    if (n_pfwd_hs) $display("%0d pfwd line %0h", now, pfwd.line);
+    if (n_snp_hs) $display("%0d snoop line %0h from %0d kind %0d", now, snp.line, snp.requester, snp.kind);
+    if (s.cpush_valid) $display("%0d cpush line %0h to %0d count %0d", now, s.cpush.hdr.line, s.cpush.hdr.dest, s.cpush.hdr.count);
     if (n_rsp_hs) $display("%0d rsp kind %0d count %0d owner %0d data %0d", now, rsp.hdr.kind, rsp.hdr.count, rsp.hdr.owner, rsp.hdr.has_data);
   endtask
+
+  function automatic bit pfwd_due(longint at);
+    foreach (pfwd_at[i]) if (pfwd_at[i] == at) return 1;
+    return 0;
+  endfunction
 
   task automatic handle_outputs();
     int lno;
@@ -789,8 +797,7 @@
         end
         if (s.cpush.hdr.first_sector != snp_pending[idx].sector) fail("reply not requested half first");
         n_snoop_reply++;
-      end else if (!(pfwd_at.size() > 0 && pfwd_at[pfwd_at.size()-1] == now - 4 &&
-                     s.cpush.hdr.dest == slice_id_t'(5))) begin
+      end else if (!(pfwd_due(now - 4) && s.cpush.hdr.dest == slice_id_t'(5))) begin
         fail("cache reply that no snoop or forward asked for");
       end else begin
         n_pfwd_reply++;
@@ -1498,7 +1505,7 @@
     rst_n = 0;
     wait_cycles(5);
     rst_n = 1;
-    wait_cycles(Sets + 10);
+    wait_cycles(2);
 
     case (test_name)
       "dr1": test_dr1();

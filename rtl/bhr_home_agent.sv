@@ -93,10 +93,8 @@ module bhr_home_agent
   localparam int unsigned ReadIdxW = $clog2(ReadEntries);
   localparam int unsigned WriteIdxW = $clog2(WriteEntries);
   localparam int unsigned ReadCntW = $clog2(ReadEntries + 1);
-  // Forward credits sit in the ring stop's home reply queue until used, so only a few are
-  // held, and takes always find room there
+  // Forward credits held at once; takes need the rest of the ring stop's home reply queue
   localparam int unsigned ForwardCredits = 2;
-  localparam int unsigned ForwardCntW = $clog2(NumSlices + 2);
   localparam logic [2:0] BurstSize64 = 3'd6;
   localparam logic [1:0] BurstIncr = 2'b01;
 
@@ -167,18 +165,11 @@ module bhr_home_agent
   assign rd_free = ~rd_busy;
 
   // Persistent entries of lines homed here, one per slice
-  slice_mask_t ph_act_pend_q;
-  slice_mask_t ph_act_pend_d;
-  slice_mask_t ph_active_q;
-  slice_mask_t ph_active_d;
-  slice_mask_t ph_credit_q;
-  slice_mask_t ph_credit_d;
-  slice_mask_t ph_take_q;
-  slice_mask_t ph_take_d;
-  slice_mask_t ph_cancel_q;
-  slice_mask_t ph_cancel_d;
-  slice_mask_t ph_winner_q;
-  slice_mask_t ph_winner_d;
+  slice_mask_t ph_active;
+  slice_mask_t ph_credit;
+  slice_mask_t ph_take;
+  slice_mask_t ph_cancel;
+  slice_mask_t ph_reserve;
 
   // Write path
   logic wr_alloc_valid;
@@ -219,9 +210,9 @@ module bhr_home_agent
   // Admit only while every take in flight can still find a free entry
   assign inflight = read_cnt_t'(a_valid_q) + read_cnt_t'(b_valid_q) + read_cnt_t'(c_valid_q);
   assign admit = mem_ready_i && (free_count > inflight);
-  assign take_from_table = admit && (ph_take_q != '0);
-  assign take_slice = lowest_slice(ph_take_q);
-  assign req_ready_o = admit && (ph_take_q == '0);
+  assign take_from_table = admit && (ph_take != '0);
+  assign take_slice = lowest_slice(ph_take);
+  assign req_ready_o = admit && (ph_take == '0);
   assign a_load = take_from_table || (req_valid_i && req_ready_o);
 
   always_comb begin
@@ -336,7 +327,7 @@ module bhr_home_agent
 
   always_comb begin
     for (int s = 0; s < NumSlices; s++) begin
-      ra_winners_d[s] = ph_active_q[s] && pt_entries_i[s].valid
+      ra_winners_d[s] = ph_active[s] && pt_entries_i[s].valid
                         && (pt_entries_i[s].line == ra_match_line);
     end
     for (int e = 0; e < ReadEntries; e++) begin
@@ -344,12 +335,12 @@ module bhr_home_agent
     end
   end
 
-  assign ra_winners = ra_winners_q & ph_active_q;
+  assign ra_winners = ra_winners_q & ph_active;
   assign ra_winner = lowest_slice(ra_winners);
   assign ra_has_winner = (ra_winners != '0);
   // A clean owner token returned without data must pick up memory's data, so it goes
   // through memory and is taken back for the winner
-  assign ra_forward = ra_has_winner && ph_credit_q[ra_winner]
+  assign ra_forward = ra_has_winner && ph_credit[ra_winner]
       && !(ra_q.hdr.owner && !ra_q.hdr.has_data);
   // A forward always wins the push port
   assign ra_advance = ra_valid_q && (ra_forward || wr_alloc_ready);
@@ -394,18 +385,7 @@ module bhr_home_agent
   for (genvar e = 0; e < ReadEntries; e++) begin : g_rsv_want
     assign rs_read_want[e] = (rd_state_q[e] inside {RD_RESERVE_WAIT, RD_RESERVE_REPLY});
   end
-  // Reserve forward credits for winners only, up to the limit
-  logic [ForwardCntW-1:0] forward_held;
-
-  always_comb begin
-    forward_held = ForwardCntW'(rs_valid_q && rs_forward_q);
-    for (int s = 0; s < NumSlices; s++) begin
-      forward_held += ForwardCntW'(ph_credit_q[s]);
-    end
-  end
-
-  assign rs_forward_want = (forward_held < ForwardCntW'(ForwardCredits)) ?
-      (ph_winner_q & ~ph_credit_q & ~ph_cancel_q) : '0;
+  assign rs_forward_want = ph_reserve;
 
   assign rs_fire = rs_valid_q && rsv_ready_i;
 
@@ -629,8 +609,8 @@ module bhr_home_agent
   slice_id_t cancel_slice;
 
   assign cancel_reply = rep_valid_q && rep_cancel;
-  assign cancel_forward = !cancel_reply && (ph_cancel_q != '0);
-  assign cancel_slice = lowest_slice(ph_cancel_q);
+  assign cancel_forward = !cancel_reply && (ph_cancel != '0);
+  assign cancel_slice = lowest_slice(ph_cancel);
   assign rsv_cancel_o = cancel_reply || cancel_forward;
   assign rsv_cancel_dest_o = cancel_reply ? rd_dest_q[rep_idx_q] : cancel_slice;
 
@@ -723,97 +703,33 @@ module bhr_home_agent
 
   // Persistent entries of lines homed here
 
-  slice_mask_t deact_now;
-  slice_mask_t credit_used;
-
-  assign deact_now   = pt_deact_valid_i ? (slice_mask_t'(1) << pt_deact_slice_i) : '0;
-  assign credit_used = (ra_advance && ra_forward) ? (slice_mask_t'(1) << ra_winner) : '0;
-
-  always_comb begin
-    ph_act_pend_d = ph_act_pend_q;
-    ph_active_d   = ph_active_q;
-    ph_credit_d   = ph_credit_q & ~credit_used;
-    ph_take_d     = ph_take_q;
-    ph_cancel_d   = ph_cancel_q;
-
-    // The table shows the entry no later than the cycle after the activation pulse
-    for (int s = 0; s < NumSlices; s++) begin
-      if (ph_act_pend_q[s]) begin
-        ph_act_pend_d[s] = 1'b0;
-        if (pt_entries_i[s].valid && (home_slice(pt_entries_i[s].line) == slice_id_i)) begin
-          ph_active_d[s] = 1'b1;
-          ph_take_d[s]   = 1'b1;
-        end
-      end
-    end
-    if (pt_act_valid_i) begin
-      ph_act_pend_d[pt_act_slice_i] = 1'b1;
-    end
-
-    if (take_from_table) begin
-      ph_take_d[take_slice] = 1'b0;
-    end
-    // Tokens written to memory for a winner without a free credit are taken back for it
-    if (ra_advance && !ra_forward && ra_has_winner) begin
-      ph_take_d[ra_winner] = 1'b1;
-    end
-
-    if (rs_fire && rs_forward_q) begin
-      if (ph_winner_q[rs_slice_q] && !deact_now[rs_slice_q]) begin
-        ph_credit_d[rs_slice_q] = 1'b1;
-      end else begin
-        ph_cancel_d[rs_slice_q] = 1'b1;
-      end
-    end
-
-    if (cancel_forward) begin
-      ph_cancel_d[cancel_slice] = 1'b0;
-    end
-
-    // Return an unused credit on deactivation, or when a lower slice wins the line
-    for (int s = 0; s < NumSlices; s++) begin
-      if (deact_now[s]) begin
-        ph_act_pend_d[s] = 1'b0;
-        ph_active_d[s]   = 1'b0;
-        ph_take_d[s]     = 1'b0;
-      end
-      if ((deact_now[s] || !ph_winner_q[s]) && ph_credit_q[s] && !credit_used[s]) begin
-        ph_credit_d[s] = 1'b0;
-        ph_cancel_d[s] = 1'b1;
-      end
-    end
-  end
-
-  // Winner of each line among active entries: no lower slice active on the same line
-  always_comb begin
-    for (int s = 0; s < NumSlices; s++) begin
-      ph_winner_d[s] = ph_active_q[s] && pt_entries_i[s].valid;
-      for (int t = 0; t < s; t++) begin
-        if (ph_active_q[t] && pt_entries_i[t].valid
-            && (pt_entries_i[t].line == pt_entries_i[s].line)) begin
-          ph_winner_d[s] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ph_act_pend_q <= '0;
-      ph_active_q   <= '0;
-      ph_credit_q   <= '0;
-      ph_take_q     <= '0;
-      ph_cancel_q   <= '0;
-      ph_winner_q   <= '0;
-    end else begin
-      ph_act_pend_q <= ph_act_pend_d;
-      ph_active_q   <= ph_active_d;
-      ph_credit_q   <= ph_credit_d;
-      ph_take_q     <= ph_take_d;
-      ph_cancel_q   <= ph_cancel_d;
-      ph_winner_q   <= ph_winner_d;
-    end
-  end
+  bhr_home_persist #(
+      .ForwardCredits(ForwardCredits)
+  ) u_persist (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slice_id_i      (slice_id_i),
+      .pt_entries_i    (pt_entries_i),
+      .pt_act_valid_i  (pt_act_valid_i),
+      .pt_act_slice_i  (pt_act_slice_i),
+      .pt_deact_valid_i(pt_deact_valid_i),
+      .pt_deact_slice_i(pt_deact_slice_i),
+      .active_o        (ph_active),
+      .credit_o        (ph_credit),
+      .take_o          (ph_take),
+      .take_pick_i     (take_from_table),
+      .take_slice_i    (take_slice),
+      .forward_i       (ra_advance && ra_forward),
+      .takeback_i      (ra_advance && !ra_forward && ra_has_winner),
+      .winner_i        (ra_winner),
+      .reserve_o       (ph_reserve),
+      .reserve_busy_i  (rs_valid_q && rs_forward_q),
+      .reserve_fire_i  (rs_fire && rs_forward_q),
+      .reserve_slice_i (rs_slice_q),
+      .cancel_o        (ph_cancel),
+      .cancel_fire_i   (cancel_forward),
+      .cancel_slice_i  (cancel_slice)
+  );
 
   // Write path
 
@@ -894,10 +810,6 @@ module bhr_home_agent
               clk_i, rst_ni)
   `BHR_ASSERT(home_rep_entry, !rep_valid_q || (rd_state_q[rep_idx_q] == RD_READ), clk_i, rst_ni)
   `BHR_ASSERT(home_ar_entry, !ar_valid_q || (rd_state_q[ar_idx_q] == RD_READ), clk_i, rst_ni)
-  `BHR_ASSERT(home_cancel_single, !(rs_fire && rs_forward_q && ph_cancel_q[rs_slice_q]), clk_i,
-              rst_ni)
-  `BHR_ASSERT(home_forward_credits, forward_held <= ForwardCntW'(ForwardCredits), clk_i, rst_ni)
-  `BHR_ASSERT(home_credit_single, (ph_credit_q & ph_cancel_q) == '0, clk_i, rst_ni)
 
   // Never more than T tokens in one message
   `BHR_ASSERT(home_push_tokens, !push_valid_o || (push_o.hdr.count <= token_cnt_t'(Tokens)), clk_i,

@@ -104,7 +104,7 @@ module bhr_ring_stop
   // The queue drains one message a cycle and asserts on overflow.
   localparam int unsigned PmsgEntries = 2 * NumSlices;
   localparam int unsigned ReplyEntries = 8;
-  localparam int unsigned HomeReplyEntries = 4;
+  localparam int unsigned HomeReplyEntries = 12;
   localparam int unsigned EvictEntries = 4;
   localparam int unsigned CwSources = NumSlices / 2;
   localparam int unsigned CcwSources = NumSlices - 1 - CwSources;

@@ -8,3 +8,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/bhr_pkg.sv" -match "Bits of function variab
 
 // The home-slice fold is constant when the slice count is a power of two
 lint_off -rule UNSIGNED -file "*/bhr_pkg.sv" -match "Comparison is constant due to unsigned arithmetic"
+
+// Assertions are disabled by the asynchronous reset, so the reset also reaches sampled logic
+lint_off -rule SYNCASYNCNET

@@ -1,0 +1,64 @@
+# Murphi models of the token protocol
+
+MODEL_DIR := dv/murphi
+MODEL_BUILD := $(if $(BUILD),$(BUILD),build)/model
+MODEL_RUMUR ?= rumur
+MODEL_CC ?= cc
+MODEL_CFLAGS ?= -O2 -mcx16
+MODEL_THREADS ?= 2
+
+MODEL_RUNS := token_protocol slice_pipeline filter_race bypass_stale
+
+.PHONY: model
+
+model: $(addprefix $(MODEL_BUILD)/,$(MODEL_RUNS))
+	@set -e; \
+	run() { \
+	  echo "model: $$1"; \
+	  start=$$(date +%s); \
+	  status=0; \
+	  $(MODEL_BUILD)/$$1 > $(MODEL_BUILD)/$$1.log 2>&1 || status=$$?; \
+	  seconds=$$(( $$(date +%s) - start )); \
+	  states=$$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' $(MODEL_BUILD)/$$1.log); \
+	  echo "model: $$1 explored $${states:-no} states in $${seconds} s"; \
+	  if [ -n "$$2" ]; then \
+	    if [ $$status -eq 0 ] || ! grep -q "$$2" $(MODEL_BUILD)/$$1.log; then \
+	      echo "model: $$1 FAILED, expected the error: $$2"; return 1; \
+	    fi; \
+	    echo "model: $$1 failed as expected"; \
+	  elif [ $$status -ne 0 ] || ! grep -q "No error found" $(MODEL_BUILD)/$$1.log; then \
+	    echo "model: $$1 FAILED, see $(MODEL_BUILD)/$$1.log"; return 1; \
+	  fi; \
+	}; \
+	failed=0; \
+	run token_protocol "" || failed=1; \
+	run slice_pipeline "" || failed=1; \
+	run filter_race "the filter shows zero only when memory holds no token" || failed=1; \
+	run bypass_stale "load returns a value other than the last store" || failed=1; \
+	if [ $$failed -ne 0 ]; then echo "model: FAILED"; exit 1; fi; \
+	echo "model: all runs passed"
+
+# Copies with one rule reverted, which must fail
+$(MODEL_BUILD)/filter_race.m: $(MODEL_DIR)/token_protocol.m
+	@mkdir -p $(@D)
+	sed 's/FilterWaitsForReturns: true;/FilterWaitsForReturns: false;/' $< > $@
+	grep -q 'FilterWaitsForReturns: false;' $@
+
+$(MODEL_BUILD)/bypass_stale.m: $(MODEL_DIR)/slice_pipeline.m
+	@mkdir -p $(@D)
+	sed 's/BypassChecksWcb: true;/BypassChecksWcb: false;/' $< > $@
+	grep -q 'BypassChecksWcb: false;' $@
+
+$(MODEL_BUILD)/token_protocol.m: $(MODEL_DIR)/token_protocol.m
+	@mkdir -p $(@D)
+	cp $< $@
+
+$(MODEL_BUILD)/slice_pipeline.m: $(MODEL_DIR)/slice_pipeline.m
+	@mkdir -p $(@D)
+	cp $< $@
+
+$(MODEL_BUILD)/%.c: $(MODEL_BUILD)/%.m
+	$(MODEL_RUMUR) --quiet --threads $(MODEL_THREADS) --output $@ $<
+
+$(addprefix $(MODEL_BUILD)/,$(MODEL_RUNS)): %: %.c
+	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread

@@ -720,6 +720,10 @@ module bhr_mshr_file
   assign busy_count_o = busy_q;
 
   // Interface checks
+  `BHR_ASSERT_KNOWN(control_outputs_known, {free_avail_o, hold_valid_o, hpark_start_o,
+                                            retire_valid_o, treq_valid_o, pers_req_valid_o,
+                                            pers_done_o, lkp_first_valid_o}, clk_i, rst_ni)
+  `BHR_ASSERT_KNOWN(view_known, {lkp_view_o.hit, lkp_busy_ways_o}, clk_i, rst_ni)
   `BHR_ASSERT(alloc_needs_free, !alloc_valid_i || (free_avail_o && free[free_idx_q]), clk_i, rst_ni)
   `BHR_ASSERT(one_target_write, !(alloc_valid_i && tgt_valid_i), clk_i, rst_ni)
   `BHR_ASSERT(target_into_live, !tgt_valid_i || live[tgt_idx_i], clk_i, rst_ni)

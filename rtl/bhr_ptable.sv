@@ -328,6 +328,9 @@ module bhr_ptable
   assign pfwd_o = pfwd_q;
 
   // Message and handshake checks
+  `BHR_ASSERT_KNOWN(control_outputs_known, {preq_valid_o, pers_req_ready_o, lkp_hit_o,
+                                            pfwd_valid_o, act_valid_o, deact_valid_o}, clk_i,
+                    rst_ni)
   `BHR_ASSERT(pmsg_kind_persistent,
               !pmsg_valid_i || (pmsg_i.kind == REQ_PACT) || (pmsg_i.kind == REQ_PDEACT), clk_i,
               rst_ni)

@@ -806,9 +806,15 @@ module bhr_l2_slice
       .getx_requester_i(snp_rx.requester)
     );
   end else begin : g_no_predictor
+    logic unused_pred_lkp;
+    assign unused_pred_lkp = ^{pred_lkp_valid, pred_lkp_line};
     assign pred_hit  = 1'b0;
     assign pred_dest = '0;
   end
+
+  // The front end wakes parked requests by MSHR index, so the retiring line is not needed here
+  logic unused_retire_line;
+  assign unused_retire_line = ^retire_line;
 
   // Interface checks
   `BHR_ASSERT(no_accept_before_ready, !(xbar_req_valid_i && xbar_req_ready_o && !mem_ready_i),

@@ -112,22 +112,28 @@ module bhr_fe_park
   logic pk_hit_q;
   logic pk_hit_d;
 
-  function automatic logic wakes(park_cause_e cause, mshr_idx_t mshr);
+  function automatic logic wakes(park_cause_e cause, mshr_idx_t mshr, logic retire_valid,
+                                 mshr_idx_t retire_idx, logic wcb_event);
     case (cause)
-      PARK_ON_MSHR: return retire_valid_i && (retire_idx_i == mshr);
-      PARK_ANY_MSHR: return retire_valid_i;
-      PARK_ON_WCB: return wcb_event_i;
+      PARK_ON_MSHR: return retire_valid && (retire_idx == mshr);
+      PARK_ANY_MSHR: return retire_valid;
+      PARK_ON_WCB: return wcb_event;
       default: return 1'b1;
     endcase
   endfunction
 
-  function automatic slot_mask_t line_match(line_t line);
-    slot_mask_t match;
+  // Compare every slot's line against the three lookups
+  slot_mask_t push_match;
+  slot_mask_t pk_match;
+  slot_mask_t qry_match;
+
+  always_comb begin
     for (int unsigned i = 0; i < ParkEntries; i++) begin
-      match[i] = valid_q[i] && (line_q[i] == line);
+      push_match[i] = valid_q[i] && (line_q[i] == push_line);
+      pk_match[i]   = valid_q[i] && (line_q[i] == pk_line_q);
+      qry_match[i]  = valid_q[i] && (line_q[i] == qry_line_i);
     end
-    return match;
-  endfunction
+  end
 
   function automatic logic [SlotCntW-1:0] count_ones(slot_mask_t mask);
     logic [SlotCntW-1:0] count;
@@ -150,8 +156,8 @@ module bhr_fe_park
   end
 
   assign push_line = addr_line(park_i.req.addr);
-  assign push_same = line_match(push_line) & ~served_mask;
-  assign push_wake = wakes(park_cause_i, park_mshr_i);
+  assign push_same = push_match & ~served_mask;
+  assign push_wake = wakes(park_cause_i, park_mshr_i, retire_valid_i, retire_idx_i, wcb_event_i);
 
   // Replay outcome: a request served into an MSHR, or left waiting on one, takes the other
   // waiting requests of its line to that MSHR. A request served without one wakes them, because
@@ -163,7 +169,9 @@ module bhr_fe_park
   end
 
   assign served_mask = (presult_valid_i && presult_served_i) ? result_hit : '0;
-  assign result_wake = wakes(presult_cause_i, presult_mshr_i);
+  assign result_wake = wakes(
+      presult_cause_i, presult_mshr_i, retire_valid_i, retire_idx_i, wcb_event_i
+  );
   assign result_repoint = presult_valid_i && (presult_cause_i == PARK_ON_MSHR);
   assign result_cancel = presult_valid_i && !presult_served_i && hold_q[presult_slot_i];
 
@@ -238,9 +246,11 @@ module bhr_fe_park
           state_q[i] <= SLOT_ISSUED;
         end else if (repoint_here) begin
           // The MSHR may retire in this very cycle
-          state_q[i] <= wakes(PARK_ON_MSHR, presult_mshr_i) ? SLOT_READY : SLOT_WAIT;
+          state_q[i] <= wakes(
+              PARK_ON_MSHR, presult_mshr_i, retire_valid_i, retire_idx_i, wcb_event_i
+          ) ? SLOT_READY : SLOT_WAIT;
           cause_q[i] <= PARK_ON_MSHR;
-          mshr_q[i]  <= presult_mshr_i;
+          mshr_q[i] <= presult_mshr_i;
         end else if (line_wake_here) begin
           state_q[i] <= SLOT_READY;
         end else if (hold_group[i]) begin
@@ -251,7 +261,9 @@ module bhr_fe_park
           // A request of the round stayed parked, so the younger ones of its line wait again
           hold_q[i]  <= 1'b0;
           state_q[i] <= SLOT_WAIT;
-        end else if ((state_q[i] == SLOT_WAIT) && valid_q[i] && wakes(cause_q[i], mshr_q[i])) begin
+        end else if ((state_q[i] == SLOT_WAIT) && valid_q[i] && wakes(
+                cause_q[i], mshr_q[i], retire_valid_i, retire_idx_i, wcb_event_i
+            )) begin
           state_q[i] <= SLOT_READY;
         end
 
@@ -337,9 +349,7 @@ module bhr_fe_park
   assign hpark_done_o = hpark_done_q;
 
   // Parked-line lookup: compare at P1 against the slots left after this cycle's P2 updates
-  assign pk_hit_d = ((line_match(
-      pk_line_q
-  ) & ~served_mask) != '0) || (park_valid_i && (push_line == pk_line_q));
+  assign pk_hit_d = ((pk_match & ~served_mask) != '0) || (park_valid_i && (push_line == pk_line_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,7 +368,7 @@ module bhr_fe_park
   assign pklkp_hit_o  = pk_hit_q;
 
   // Occupancy
-  assign qry_count_o  = count_ones(line_match(qry_line_i));
+  assign qry_count_o  = count_ones(qry_match);
   assign free_count_o = count_ones(free_mask);
 
   `BHR_ASSERT(park_no_overflow, !park_valid_i || (free_mask != '0), clk_i, rst_ni)

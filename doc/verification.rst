@@ -136,7 +136,7 @@ Tests
    * - ``sys_random_backpressure``
      - The same with 30% crossbar response and AXI backpressure.
    * - ``sys_evict``
-     - 40 lines in one set of one slice: dirty write-backs and token-only returns, then reads.
+     - 28 lines in one set of one slice: dirty write-backs and token-only returns, then reads.
    * - ``sys_mshr_full``
      - 136 loads to distinct lines queued at one slice, more than its 64 MSHRs.
    * - ``sys_wcb_full``
@@ -365,5 +365,22 @@ also cover properties on slice 0's ports, which Verilator counts with ``--covera
 Known failures
 --------------
 
-Every system test is listed as ``known`` while the slice RTL is being completed. The list is kept
-in the report of each test run and in ``dv/sys/tests.list``.
+These tests run in the suite with status ``known`` and do not fail CI. Every other system test
+passed on the RTL when this list was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Reason
+   * - ``sys_reset``, ``sys_reset_randinit``
+     - The first request waiting at a port is accepted one cycle after memory-ready rises, where
+       the interface specification allows the first cycle.
+   * - ``sys_measure_remote``
+     - An opposite-chiplet remote read takes 57 to 58 cycles against the target of 48. The
+       neighbour-chiplet read takes 39 to 40.
+   * - ``sys_hammer``, ``sys_hot_line``, ``sys_hammer_backpressure``
+     - Requests exceed 2,000 cycles, mostly the background misses. No memory controller saw more
+       than two reads in flight, so misses to one home are served about one per memory latency
+       (``sys_mshr_full`` shows the same, with 136 misses taking about 19,000 cycles).

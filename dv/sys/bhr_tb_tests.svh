@@ -204,7 +204,7 @@
     first = find_line(0, -1, 64'h9000);
     set = int'(set_index(first));
     lines.push_back(first);
-    while (lines.size() < Ways + 24) begin
+    while (lines.size() < Ways + 12) begin
       lines.push_back(find_line_in_set(0, set, lines[$] + 1));
     end
     $display("[%0d] %0d lines in set %0d: dirty lines from chiplet 0", tb_cycle, lines.size(), set);

@@ -11,14 +11,17 @@ bind bhr_ring_pkt_fifo bhr_formal_fifo_acct #(
 );
 
 bind bhr_tag_array bhr_formal_tag_acct u_formal_acct (
-  .clk_i     (clk_i),
-  .init_i    (init_q),
-  .wr_valid_i(wr_valid_i),
-  .wr_way_i  (wr_way_i),
-  .wr_entry_i(wr_entry_i),
-  .entries_o (),
-  .tokens_o  (),
-  .owners_o  ()
+  .clk_i       (clk_i),
+  .rst_ni      (rst_ni),
+  .rd_valid_i  (rd_valid_i),
+  .rd_entries_i(rd_entries_o),
+  .wr_valid_i  (wr_valid_i),
+  .wr_way_i    (wr_way_i),
+  .wr_entry_i  (wr_entry_i),
+  .entries_o   (),
+  .read_ok_o   (),
+  .tokens_o    (),
+  .owners_o    ()
 );
 
 bind bhr_pipe bhr_formal_pipe_acct u_formal_acct (

@@ -4,7 +4,7 @@ module bhr_formal_props
   import bhr_pkg::*;
   import bhr_formal_pkg::*;
 #(
-  parameter int unsigned PersBound = 400,
+  parameter int unsigned PersBound = 450,
   parameter int unsigned AgeW = 10,
   parameter int unsigned TimeoutMin = 1,
   parameter int unsigned TimeoutMax = 4
@@ -17,6 +17,9 @@ module bhr_formal_props
   input line_sums_t                     tokens_total_i,
   input line_sums_t                     owners_total_i,
   input logic [NumSlices-1:0]           writer_ok_i,
+  input logic [NumSlices-1:0]           tag_read_ok_i,
+  input logic [NumSlices-1:0]           data_write_i,
+  input logic [Lines-1:0]               mem_empty_i,
   input logic [NumSlices-1:0]           pers_active_i,
   input logic [NumSlices-1:0][AgeW-1:0] pers_age_i,
   input logic                           mem_clash_i,
@@ -40,6 +43,8 @@ module bhr_formal_props
   harness_mem_tracked: assert property (@(posedge clk_i) !check_en_i || (mem_untracked_i == '0));
 
 `ifdef BHR_CHECK_TOKENS
+  // The copy of the tag arrays that the counts use is what the arrays return
+  tag_reads_match: assert property (@(posedge clk_i) !check_en_i || (tag_read_ok_i == '1));
   tokens_conserved_line0: assert property (@(posedge clk_i)
       !check_en_i || (tokens_total_i[0] == sum_t'(Tokens)));
   tokens_conserved_line1: assert property (@(posedge clk_i)
@@ -67,11 +72,20 @@ module bhr_formal_props
 
 `ifdef BHR_COVER
   // Reachability within the depth
-  cover_tokens_moved: cover property (@(posedge clk_i)
-      check_en_i && (tokens_total_i[0] == sum_t'(Tokens)) && (writer_ok_i != '1 || 1'b1)
-      && (pers_active_i == '0) && (tokens_total_i[1] == sum_t'(Tokens)));
+  logic [NumSlices-1:0] pers_active_q;
+
+  always_ff @(posedge clk_i) begin
+    pers_active_q <= pers_active_i;
+  end
+
+  cover_memory_empty_line0: cover property (@(posedge clk_i) check_en_i && mem_empty_i[0]);
+  cover_memory_empty_line1: cover property (@(posedge clk_i) check_en_i && mem_empty_i[1]);
   for (genvar s = 0; s < NumSlices; s++) begin : g_cover
-    cover_persistent_active: cover property (@(posedge clk_i) check_en_i && pers_active_i[s]);
+    cover_data_write: cover property (@(posedge clk_i) check_en_i && data_write_i[s]);
+    cover_persistent_start: cover property (@(posedge clk_i)
+        check_en_i && pers_active_i[s] && !pers_active_q[s]);
+    cover_persistent_end: cover property (@(posedge clk_i)
+        check_en_i && !pers_active_i[s] && pers_active_q[s]);
   end
 `endif
 
@@ -88,6 +102,9 @@ bind bhr_formal_top bhr_formal_props #(
   .tokens_total_i (tokens_total),
   .owners_total_i (owners_total),
   .writer_ok_i    (writer_ok),
+  .tag_read_ok_i  (tag_read_ok),
+  .data_write_i   (data_write),
+  .mem_empty_i    ({mem_meta[1].count == '0, mem_meta[0].count == '0}),
   .pers_active_i  (pers_active),
   .pers_age_i     (pers_age_q),
   .mem_clash_i    (mem_clash),

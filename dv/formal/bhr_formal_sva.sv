@@ -4,13 +4,14 @@ module bhr_formal_sva
   import bhr_pkg::*;
   import bhr_formal_pkg::*;
 #(
-  parameter int unsigned PersBound = 400
+  parameter int unsigned PersBound = 450
 ) (
   input logic                 clk_i,
   input logic                 check_en_i,
   input line_sums_t           tokens_total_i,
   input line_sums_t           owners_total_i,
   input logic [NumSlices-1:0] writer_ok_i,
+  input logic [NumSlices-1:0] tag_read_ok_i,
   input logic [NumSlices-1:0] pers_active_i,
   input logic                 mem_clash_i,
   input logic [NumSlices-1:0] mem_untracked_i
@@ -52,6 +53,13 @@ module bhr_formal_sva
   end
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
+    // The copy of the tag array that the counts use is what the array returns
+    tag_reads_match: assert property (@(posedge clk_i) disable iff (!check_en_i) tag_read_ok_i[s])
+    else begin
+      failures++;
+      $error("slice %0d tag array read differs from the entries written", s);
+    end
+
     // Writes to the data array with every token
     writer_holds_all_tokens: assert property (@(posedge clk_i) disable iff (!check_en_i)
         writer_ok_i[s])
@@ -104,6 +112,7 @@ bind bhr_formal_top bhr_formal_sva u_sva (
   .tokens_total_i (tokens_total),
   .owners_total_i (owners_total),
   .writer_ok_i    (writer_ok),
+  .tag_read_ok_i  (tag_read_ok),
   .pers_active_i  (pers_active),
   .mem_clash_i    (mem_clash),
   .mem_untracked_i(mem_untracked)

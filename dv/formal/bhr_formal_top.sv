@@ -140,6 +140,8 @@ module bhr_formal_top
   line_sums_t                slice_tokens  [NumSlices];
   line_sums_t                slice_owners  [NumSlices];
   logic      [NumSlices-1:0] writer_ok;
+  logic      [NumSlices-1:0] tag_read_ok;
+  logic      [NumSlices-1:0] data_write;
   logic      [NumSlices-1:0] pers_active;
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
@@ -192,11 +194,18 @@ module bhr_formal_top
 
     // Ring neighbours, with the extra stage on the link between the last slice and slice 0
     assign cw_req_in = (s == 0) ? cw_req_stage_q : cw_req[Prev];
-    assign cw_rsp_in = (s == 0) ? cw_rsp_stage_q : cw_rsp[Prev];
     assign cw_crd_in = (s == 0) ? cw_crd_stage_q : cw_crd[Prev];
     assign ccw_req_in = (s == NumSlices - 1) ? ccw_req_stage_q : ccw_req[Next];
-    assign ccw_rsp_in = (s == NumSlices - 1) ? ccw_rsp_stage_q : ccw_rsp[Next];
     assign ccw_crd_in = (s == NumSlices - 1) ? ccw_crd_stage_q : ccw_crd[Next];
+
+    // Clear response data on every link. No property reads data, and this cuts the data path
+    // out of the proofs.
+    always_comb begin
+      cw_rsp_in = (s == 0) ? cw_rsp_stage_q : cw_rsp[Prev];
+      cw_rsp_in.data = '0;
+      ccw_rsp_in = (s == NumSlices - 1) ? ccw_rsp_stage_q : ccw_rsp[Next];
+      ccw_rsp_in.data = '0;
+    end
 
     bhr_formal_xbar #(
       .Enable  (Requesters[s]),
@@ -391,6 +400,8 @@ module bhr_formal_top
         || ((written.tokens == token_cnt_t'(Tokens)) && written.owner && written.data_valid
             && (line_from(written.tag, '0) == u_dut.u_pipe.u_formal_acct.write_line_o));
 
+    assign data_write[s] = u_dut.u_pipe.u_formal_acct.write_valid_o;
+    assign tag_read_ok[s] = u_dut.u_pipe.u_tags.u_formal_acct.read_ok_o;
     assign pers_active[s] = u_dut.u_ptable.u_formal_acct.active_o;
   end
 

@@ -124,7 +124,7 @@ module bhr_frontend
   logic [InPtrW-1:0] in_tail_q;
   logic [InPtrW:0] in_cnt_q;
   logic [InPtrW:0] in_cnt_d;
-  logic in_ready_q;
+  logic in_room_q;
   logic in_push;
   logic in_pop;
   xbar_req_t head;
@@ -208,8 +208,10 @@ module bhr_frontend
   xbar_rsp_t out_q;
   xbar_rsp_t out_d;
 
-  // Accept into the input register; ready is registered and leaves room for the cycle it is seen
-  assign xbar_req_ready_o = in_ready_q && mem_ready_i;
+  // Accept into the input register. Room is registered and stays low for the first cycle after
+  // reset, as the ring stop does, and memory ready gates it directly, so the port opens in the
+  // first cycle that memory ready is high.
+  assign xbar_req_ready_o = in_room_q && mem_ready_i;
   assign in_push = xbar_req_valid_i && xbar_req_ready_o;
   assign in_cnt_d = in_cnt_q + (InPtrW + 1)'(in_push) - (InPtrW + 1)'(in_pop);
   assign head = in_q[in_head_q];
@@ -218,10 +220,10 @@ module bhr_frontend
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_head_q  <= '0;
-      in_tail_q  <= '0;
-      in_cnt_q   <= '0;
-      in_ready_q <= 1'b0;
+      in_head_q <= '0;
+      in_tail_q <= '0;
+      in_cnt_q  <= '0;
+      in_room_q <= 1'b0;
     end else begin
       if (in_push) begin
         in_tail_q <= in_tail_q + 1'b1;
@@ -229,8 +231,8 @@ module bhr_frontend
       if (in_pop) begin
         in_head_q <= in_head_q + 1'b1;
       end
-      in_cnt_q   <= in_cnt_d;
-      in_ready_q <= mem_ready_i && (int'(in_cnt_d) < int'(InDepth));
+      in_cnt_q  <= in_cnt_d;
+      in_room_q <= (int'(in_cnt_d) < int'(InDepth));
     end
   end
 

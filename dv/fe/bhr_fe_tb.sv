@@ -1134,9 +1134,12 @@ module bhr_fe_tb;
       run(1, 1'b0);
       expect_true("ready before memory is ready", !xbar_req_ready);
     end
+    // Raise memory ready at a falling edge, where the port driver samples it
+    @(negedge clk);
+    cycle++;
     mem_ready = 1'b1;
-    run(4, 1'b0);
-    expect_true("request not accepted once memory is ready", !req_pending);
+    step(1'b0);
+    expect_true("request not accepted in the first cycle memory is ready", !req_pending);
     while (outstanding.size() != 0) run(1, 1'b0);
     mem_ready = 1'b0;
     run(3, 1'b0);

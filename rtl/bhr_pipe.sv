@@ -222,9 +222,7 @@ module bhr_pipe
     logic       respond;
     logic       respond_error;
     logic       bypass;
-    logic       store_done;
     logic       wrd;
-    logic       wfree;
     wcb_idx_t   wcb_idx;
     logic       mmemwait;
     logic       mmemdone;
@@ -287,6 +285,8 @@ module bhr_pipe
   logic p2_data_wr;
   logic [SectorsPerLine-1:0] p2_data_rd;
   logic p2_wrd;
+  logic p2_store_done;
+  logic p2_wfree;
   logic p2_wmerge;
   logic p2_wmerge_alloc;
   wcb_idx_t p2_wmerge_idx;
@@ -683,12 +683,12 @@ module bhr_pipe
       .respond_o        (p2_act.respond),
       .respond_error_o  (p2_act.respond_error),
       .bypass_o         (p2_act.bypass),
-      .store_done_o     (p2_act.store_done),
+      .store_done_o     (p2_store_done),
       .wrd_o            (p2_wrd),
       .wmerge_o         (p2_wmerge),
       .wmerge_alloc_o   (p2_wmerge_alloc),
       .wmerge_idx_o     (p2_wmerge_idx),
-      .wfree_o          (p2_act.wfree),
+      .wfree_o          (p2_wfree),
       .wwait_o          (p2_wwait),
       .wdiscard_o       (p2_wdiscard),
       .wcb_idx_o        (p2_act.wcb_idx),
@@ -757,7 +757,9 @@ module bhr_pipe
   assign presult_cause_o = p2_cause;
   assign presult_mshr_o = p2_cause_mshr;
 
-  // Write-combining buffer updates; merge data follows at P3
+  // Write-combining buffer updates; merge data follows at P3. An entry is freed here, where the
+  // drain reads its row, so that the lookup of every later operation already misses it. The row
+  // stays intact until a later allocation writes it at its own P3.
   assign wrd_valid_o = p2_q.valid && p2_wrd;
   assign wrd_idx_o = wlkp_idx_i;
   assign wmerge_valid_o = p2_q.valid && p2_wmerge;
@@ -769,10 +771,17 @@ module bhr_pipe
   assign wmerge_device_o = (p2_q.scope == SCOPE_DEVICE);
   assign wmerge_id_o = p2_q.id;
   assign wmerge_data_o = p3_payload_q[SectorBits-1:0];
+  assign wfree_valid_o = p2_q.valid && p2_wfree;
+  assign wfree_idx_o = p2_act.wcb_idx;
   assign wwait_valid_o = p2_q.valid && p2_wwait;
   assign wwait_idx_o = p2_act.wcb_idx;
   assign wdiscard_valid_o = p2_q.valid && p2_wdiscard;
   assign wdiscard_idx_o = wlkp_idx_i;
+
+  // Stores count as done for device releases in the cycle they merge
+  assign store_done_valid_o = p2_q.valid && p2_store_done;
+  assign store_done_epoch_o = p2_q.epoch;
+  assign store_done_error_o = 1'b0;
 
   // Persistent table kick
   assign pkick_valid_o = p2_q.valid && p2_pkick;
@@ -897,9 +906,6 @@ module bhr_pipe
   assign prsp_o.error = p4_act_q.respond_error && !p4_bypass_q;
   assign prsp_o.data = p4_rsp_data;
 
-  assign store_done_valid_o = p4_q.valid && p4_act_q.store_done;
-  assign store_done_epoch_o = p4_q.epoch;
-  assign store_done_error_o = 1'b0;
 
   assign cpush_valid_o = p4_q.valid && p4_act_q.cpush;
   assign cpush_o.hdr = p4_act_q.hdr;
@@ -907,9 +913,6 @@ module bhr_pipe
   assign evq_push_valid_o = p4_q.valid && p4_act_q.evict;
   assign evq_push_o.hdr = p4_act_q.hdr;
   assign evq_push_o.data = p4_push_data;
-
-  assign wfree_valid_o = p4_q.valid && p4_act_q.wfree;
-  assign wfree_idx_o = p4_act_q.wcb_idx;
 
   // Return every reservation that produced nothing. Reply credits and eviction slots go back
   // at P2, where the decision is final, because every read hit holds an eviction slot. A
@@ -954,6 +957,9 @@ module bhr_pipe
               !(malloc_valid_o && p2_act.evict) || !mlkp_busy_ways_i[p2_act.way], clk_i, rst_ni)
   `BHR_ASSERT(park_one_result, !(park_valid_o && presult_valid_o), clk_i, rst_ni)
   `BHR_COVER(cover_fill_bypass, p3_bypass_go, clk_i, rst_ni)
-  `BHR_COVER(cover_rmw_drain, wfree_valid_o && (p4_q.src == SRC_DRAIN), clk_i, rst_ni)
+  `BHR_ASSERT(free_with_read, !wfree_valid_o || (wrd_valid_o && (wrd_idx_o == wfree_idx_o)), clk_i,
+              rst_ni)
+  `BHR_ASSERT(store_done_on_merge, store_done_valid_o == wmerge_valid_o, clk_i, rst_ni)
+  `BHR_COVER(cover_rmw_drain, wfree_valid_o && (p2_q.src == SRC_DRAIN), clk_i, rst_ni)
 
 endmodule

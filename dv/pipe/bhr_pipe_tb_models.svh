@@ -796,6 +796,7 @@ task automatic handle_outputs();
   if (s.rslot_cancel) rs_reserved--;
   if (rs_reserved < 0) fail("response slot returned twice");
   if (s.store_done_valid) store_dones++;
+  if (s.store_done_valid != s.wmerge_valid) fail("store completion apart from its merge at P2");
 
   // Parking
   if (s.park_valid) begin
@@ -1028,6 +1029,8 @@ task automatic handle_outputs();
   if (s.wfree_valid) begin
     idx = int'(s.wfree_idx);
     if (!w_valid[idx]) fail("free of a free buffer entry");
+    // The free comes at P2 with the read of the entry, so later lookups already miss it
+    if (!(s.wrd_valid && s.wrd_idx == s.wfree_idx)) fail("buffer entry freed apart from its read");
     if (now - drain_line_at <= 4) hold_drains++;
     foreach (w_acks[idx][i]) begin
       xbar_rsp_t ack;

@@ -20,11 +20,12 @@ module bhr_fe_park
     input mshr_idx_t   park_mshr_i,
 
     // Replays toward the pipeline
-    output logic                   preplay_valid_o,
-    input  logic                   preplay_ready_i,
-    output fe_req_t                preplay_o,
-    output logic    [ParkIdxW-1:0] preplay_slot_o,
-    output logic                   preplay_hold_o,
+    output logic                       preplay_valid_o,
+    input  logic                       preplay_ready_i,
+    output fe_req_t                    preplay_o,
+    output logic        [ParkIdxW-1:0] preplay_slot_o,
+    output logic                       preplay_hold_o,
+    output park_cause_e                preplay_cause_o,
 
     // Outcome of a replay at P2
     input logic                       presult_valid_i,
@@ -78,6 +79,7 @@ module bhr_fe_park
   logic out_valid_q;
   slot_t out_slot_q;
   logic out_hold_q;
+  park_cause_e out_cause_q;
 
   // Push
   slot_mask_t free_mask;
@@ -303,10 +305,12 @@ module bhr_fe_park
       out_valid_q <= 1'b0;
       out_slot_q  <= '0;
       out_hold_q  <= 1'b0;
+      out_cause_q <= PARK_ON_MSHR;
     end else if (issue) begin
       out_valid_q <= 1'b1;
       out_slot_q  <= pick_slot;
       out_hold_q  <= ready_hold[pick_slot];
+      out_cause_q <= cause_q[pick_slot];
     end else if (preplay_ready_i) begin
       out_valid_q <= 1'b0;
     end
@@ -328,6 +332,7 @@ module bhr_fe_park
   assign preplay_valid_o = out_valid_q;
   assign preplay_slot_o  = out_slot_q;
   assign preplay_hold_o  = out_hold_q;
+  assign preplay_cause_o = out_cause_q;
 
   // Hold round completes when every request of the round has come back
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,7 +384,7 @@ module bhr_fe_park
   `BHR_ASSERT(park_one_hold_round, !(hpark_start_i && hold_active_q), clk_i, rst_ni)
   `BHR_ASSERT_ONEHOT0(park_pick_onehot, pick, clk_i, rst_ni)
   `BHR_ASSERT_HANDSHAKE(park_replay_handshake, preplay_valid_o, preplay_ready_i, {
-                        preplay_o, preplay_slot_o, preplay_hold_o}, clk_i, rst_ni)
+                        preplay_o, preplay_slot_o, preplay_hold_o, preplay_cause_o}, clk_i, rst_ni)
   `BHR_ASSERT_KNOWN(park_ctrl_known, {park_valid_i, presult_valid_i, retire_valid_i, hpark_start_i,
                                       pklkp_valid_i, preplay_ready_i}, clk_i, rst_ni)
 

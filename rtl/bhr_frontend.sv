@@ -31,11 +31,12 @@ module bhr_frontend
     output fe_req_t xreq_o,
 
     // Parked requests replayed toward the pipeline
-    output logic                   preplay_valid_o,
-    input  logic                   preplay_ready_i,
-    output fe_req_t                preplay_o,
-    output logic    [ParkIdxW-1:0] preplay_slot_o,
-    output logic                   preplay_hold_o,
+    output logic                       preplay_valid_o,
+    input  logic                       preplay_ready_i,
+    output fe_req_t                    preplay_o,
+    output logic        [ParkIdxW-1:0] preplay_slot_o,
+    output logic                       preplay_hold_o,
+    output park_cause_e                preplay_cause_o,
 
     // Outcome of a replayed parked request at P2
     input logic                       presult_valid_i,
@@ -402,6 +403,7 @@ module bhr_frontend
       .preplay_o       (preplay_o),
       .preplay_slot_o  (preplay_slot_o),
       .preplay_hold_o  (preplay_hold_o),
+      .preplay_cause_o (preplay_cause_o),
       .presult_valid_i (presult_valid_i),
       .presult_slot_i  (presult_slot_i),
       .presult_served_i(presult_served_i),

@@ -161,6 +161,7 @@ module bhr_l2_slice
   fe_req_t preplay;
   logic [ParkIdxW-1:0] preplay_slot;
   logic preplay_hold;
+  park_cause_e preplay_cause;
   logic presult_valid;
   logic [ParkIdxW-1:0] presult_slot;
   logic presult_served;
@@ -339,6 +340,7 @@ module bhr_l2_slice
     .preplay_o         (preplay),
     .preplay_slot_o    (preplay_slot),
     .preplay_hold_o    (preplay_hold),
+    .preplay_cause_o   (preplay_cause),
     .presult_valid_i   (presult_valid),
     .presult_slot_i    (presult_slot),
     .presult_served_i  (presult_served),
@@ -434,6 +436,7 @@ module bhr_l2_slice
     .preplay_i            (preplay),
     .preplay_slot_i       (preplay_slot),
     .preplay_hold_i       (preplay_hold),
+    .preplay_cause_i      (preplay_cause),
     .pfwd_valid_i         (pfwd_valid),
     .pfwd_ready_o         (pfwd_ready),
     .pfwd_i               (pfwd),

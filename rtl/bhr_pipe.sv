@@ -23,11 +23,12 @@ module bhr_pipe
     input  hold_op_t hold_i,
 
     // Parked requests replayed by the front end
-    input  logic                   preplay_valid_i,
-    output logic                   preplay_ready_o,
-    input  fe_req_t                preplay_i,
-    input  logic    [ParkIdxW-1:0] preplay_slot_i,
-    input  logic                   preplay_hold_i,
+    input  logic                       preplay_valid_i,
+    output logic                       preplay_ready_o,
+    input  fe_req_t                    preplay_i,
+    input  logic        [ParkIdxW-1:0] preplay_slot_i,
+    input  logic                       preplay_hold_i,
+    input  park_cause_e                preplay_cause_i,
 
     // Persistent forwards
     input  logic  pfwd_valid_i,
@@ -181,6 +182,7 @@ module bhr_pipe
     pipe_src_e             src;
     logic                  replay;
     logic                  replay_hold;
+    park_cause_e           replay_cause;
     logic [ParkIdxW-1:0]   slot;
     line_t                 line;
     set_t                  set;
@@ -410,6 +412,7 @@ module bhr_pipe
     p0_op.src = sel_src;
     p0_op.replay = sel_replay;
     p0_op.replay_hold = sel_replay && preplay_hold_i;
+    p0_op.replay_cause = preplay_cause_i;
     p0_op.slot = preplay_slot_i;
     p0_op.rslot = rslot_rsv;
     p0_op.crsv = crsv_rsv;
@@ -634,6 +637,7 @@ module bhr_pipe
       .src_i            (p2_q.src),
       .replay_i         (p2_q.replay),
       .replay_hold_i    (p2_q.replay_hold),
+      .replay_cause_i   (p2_q.replay_cause),
       .follow_stay_i    (p2_follow_stay),
       .line_i           (p2_q.line),
       .set_i            (p2_q.set),

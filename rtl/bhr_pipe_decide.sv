@@ -18,6 +18,7 @@ module bhr_pipe_decide
     input pipe_src_e      src_i,
     input logic           replay_i,
     input logic           replay_hold_i,
+    input park_cause_e    replay_cause_i,
     input logic           follow_stay_i,
     input line_t          line_i,
     input set_t           set_i,
@@ -557,9 +558,8 @@ module bhr_pipe_decide
             malloc_o = 1'b1;
             malloc_need_o = is_load ? NEED_READ : NEED_WRITE;
             malloc_target_o = 1'b1;
-            // A replay that still finds tokens of its line was left behind by a retired MSHR, so
-            // it escalates. The front end does not say why a request parked.
-            malloc_escalate_o = replay_i && hit_any;
+            // A request that parked on an MSHR which has since retired goes persistent at once
+            malloc_escalate_o = replay_i && (replay_cause_i == PARK_ON_MSHR);
           end else begin
             park_o  = !replay_i;
             stay_o  = replay_i;
@@ -567,8 +567,10 @@ module bhr_pipe_decide
           end
           presult_o = replay_i;
           served_o  = !stay_o;
-          if (replay_i && mtgt_o) begin
-            cause_mshr_o = view_i.idx;
+          // A served replay names an MSHR only when it joined or allocated one, so the front end
+          // moves the line's other parked requests onto it, or else wakes them
+          if (replay_i && served_o) begin
+            cause_o = (mtgt_o || malloc_o) ? PARK_ON_MSHR : PARK_ANY_MSHR;
           end
         end
       endcase
@@ -603,6 +605,10 @@ module bhr_pipe_decide
   `BHR_ASSERT(decide_rmw_reserved, !(valid_i && rmw_write_o) || rmw_i, clk_i, rst_ni)
   `BHR_ASSERT(decide_push_reserved, !(valid_i && cpush_o) || crsv_i, clk_i, rst_ni)
   `BHR_ASSERT(decide_evict_reserved, !(valid_i && evict_o) || evq_i, clk_i, rst_ni)
+  `BHR_ASSERT(
+      decide_served_into_mshr,
+      !(valid_i && presult_o && served_o && (cause_o == PARK_ON_MSHR)) || mtgt_o || malloc_o,
+      clk_i, rst_ni)
   `BHR_ASSERT(decide_respond_reserved, !(valid_i && (respond_o || bypass_o)) || rslot_i, clk_i,
               rst_ni)
 

@@ -69,6 +69,8 @@ module bhr_fe_tb;
     bit ever_woken;
     bit issued;
     bit hold;
+    // Causes held since it last parked; a re-point can also race with the issue stage
+    bit [3:0] causes;
   } parked_t;
 
   typedef struct {
@@ -141,6 +143,9 @@ module bhr_fe_tb;
   // Coverage
   int unsigned n_parked;
   int unsigned n_replay;
+  int unsigned n_replay_on_mshr;
+  int unsigned n_replay_any_mshr;
+  int unsigned n_replay_on_wcb;
   int unsigned n_hold_round;
   int unsigned n_hold_replay;
   int unsigned n_retire_wake;
@@ -169,6 +174,7 @@ module bhr_fe_tb;
   fe_req_t preplay;
   logic [ParkIdxW-1:0] preplay_slot;
   logic preplay_hold;
+  park_cause_e preplay_cause;
   logic presult_valid;
   logic [ParkIdxW-1:0] presult_slot;
   logic presult_served;
@@ -222,6 +228,7 @@ module bhr_fe_tb;
       .preplay_o         (preplay),
       .preplay_slot_o    (preplay_slot),
       .preplay_hold_o    (preplay_hold),
+      .preplay_cause_o   (preplay_cause),
       .presult_valid_i   (presult_valid),
       .presult_slot_i    (presult_slot),
       .presult_served_i  (presult_served),
@@ -592,11 +599,14 @@ module bhr_fe_tb;
       op.store_done = 1'b1;
       op.respond = (req.scope != SCOPE_DEVICE);
       serve = 1'b1;
+      // Served without joining an MSHR, so the result names none
+      cause = PARK_ANY_MSHR;
       return;
     end
     if (op.hold || $urandom_range(1)) begin
       op.respond = 1'b1;
       serve = 1'b1;
+      cause = PARK_ANY_MSHR;
       return;
     end
     // Miss: allocate an MSHR with the request as its first target
@@ -657,10 +667,6 @@ module bhr_fe_tb;
         prsp.data = rsp_data(op.req.req.id);
       end else begin
         rslot_cancel = 1'b1;
-      end
-      if (op.store_done) begin
-        store_done_valid = 1'b1;
-        store_done_epoch = op.req.epoch;
       end
     end
 
@@ -766,6 +772,11 @@ module bhr_fe_tb;
           pklkp_hit == (count_parked(op.line) != 0));
       op.respond = 1'b0;
       decide(op, serve, cause, cause_mshr);
+      // A store counts as done in the cycle it merges
+      if (op.store_done) begin
+        store_done_valid = 1'b1;
+        store_done_epoch = op.req.epoch;
+      end
       if (op.src == SRC_NEW) begin
         if (!serve) begin
           park_valid = 1'b1;
@@ -780,7 +791,8 @@ module bhr_fe_tb;
               woken: 0,
               ever_woken: 0,
               issued: 0,
-              hold: 0
+              hold: 0,
+              causes: 4'(1) << cause
           };
           if ((retire_valid && ((cause == PARK_ON_MSHR && retire_slot == cause_mshr) ||
                                 cause == PARK_ANY_MSHR)) ||
@@ -809,6 +821,7 @@ module bhr_fe_tb;
           parked.delete(op.req.req.id);
         end else begin
           parked[op.req.req.id].cause = cause;
+          parked[op.req.req.id].causes = 4'(1) << cause;
           parked[op.req.req.id].mshr = cause_mshr;
           parked[op.req.req.id].issued = 1'b0;
           parked[op.req.req.id].hold = 1'b0;
@@ -824,7 +837,8 @@ module bhr_fe_tb;
               !parked[id].hold) begin
             if (cause == PARK_ON_MSHR) begin
               parked[id].cause = PARK_ON_MSHR;
-              parked[id].mshr  = cause_mshr;
+              parked[id].causes[PARK_ON_MSHR] = 1'b1;
+              parked[id].mshr = cause_mshr;
               parked[id].woken = 1'b0;
             end else if (serve) begin
               parked[id].woken = 1'b1;
@@ -944,6 +958,12 @@ module bhr_fe_tb;
       fail($sformatf("replay of id %0d, which is not parked", id));
       return;
     end
+    expect_true($sformatf(
+                "replay of id %0d carries cause %0d, held %b", id, preplay_cause, parked[id].causes
+                ), parked[id].causes[preplay_cause]);
+    if (preplay_cause == PARK_ON_MSHR) n_replay_on_mshr++;
+    if (preplay_cause == PARK_ANY_MSHR) n_replay_any_mshr++;
+    if (preplay_cause == PARK_ON_WCB) n_replay_on_wcb++;
     if (op.hold) begin
       n_hold_replay++;
       expect_true($sformatf("hold replay of id %0d outside a round", id), hold_mshr >= 0);
@@ -1262,6 +1282,8 @@ module bhr_fe_tb;
 
     $display("parked %0d, replays %0d, hold rounds %0d, hold replays %0d, retire wakes %0d",
              n_parked, n_replay, n_hold_round, n_hold_replay, n_retire_wake);
+    $display("replay causes: on an MSHR %0d, any MSHR %0d, buffer %0d", n_replay_on_mshr,
+             n_replay_any_mshr, n_replay_on_wcb);
     $display("releases that waited %0d (for a parked store %0d), with a lost store %0d",
              n_release_wait, n_release_parked, n_release_error);
     $display("line limit cycles %0d, longest side answer %0d cycles", n_line_limit,
@@ -1272,6 +1294,8 @@ module bhr_fe_tb;
       expect_true(
           "park cases not reached",
           n_hold_round != 0 && n_hold_replay != 0 && n_retire_wake != 0 && n_line_limit != 0);
+      expect_true("replay causes not reached",
+                  n_replay_on_mshr != 0 && n_replay_any_mshr != 0 && n_replay_on_wcb != 0);
     end
     if (test_name == "release") begin
       expect_true("release cases not reached",

@@ -57,6 +57,7 @@ module bhr_pipe_tb;
   fe_req_t preplay;
   logic [ParkIdxW-1:0] preplay_slot;
   logic preplay_hold;
+  park_cause_e preplay_cause;
   logic pfwd_valid;
   logic pfwd_ready;
   pfwd_t pfwd;
@@ -196,6 +197,7 @@ module bhr_pipe_tb;
       .preplay_i            (preplay),
       .preplay_slot_i       (preplay_slot),
       .preplay_hold_i       (preplay_hold),
+      .preplay_cause_i      (preplay_cause),
       .pfwd_valid_i         (pfwd_valid),
       .pfwd_ready_o         (pfwd_ready),
       .pfwd_i               (pfwd),

@@ -29,6 +29,7 @@ int escalations;
 int hold_drains;
 int need_raises[$];
 int hold_unserved;
+line_t escalated_lines[$];
 
 // Name of a line
 function automatic int line_no(line_t line);
@@ -375,6 +376,9 @@ mshr_idx_t pk_mshr[ParkEntries];
 longint pk_age[ParkEntries];
 bit pk_inflight[ParkEntries];
 bit pk_hold[ParkEntries];
+park_cause_e pk_issue_cause[ParkEntries];
+bit replay_block;
+bit block_after_stay;
 longint pk_since[ParkEntries];
 longint park_seq;
 int pk_count;
@@ -761,7 +765,10 @@ task automatic handle_outputs();
     void'(gen_q.pop_front());
     issued++;
   end
-  if (n_preplay_hs) pk_inflight[preplay_slot] = 1;
+  if (n_preplay_hs) begin
+    pk_inflight[preplay_slot] = 1;
+    pk_issue_cause[preplay_slot] = preplay_cause;
+  end
   if (n_rsp_hs) begin
     pkt = rq.pop_front();
     void'(rq_at.pop_front());
@@ -823,6 +830,16 @@ task automatic handle_outputs();
   if (s.presult_valid) begin
     slot = int'(s.presult_slot);
     if (!pk_valid[slot] || !pk_inflight[slot]) fail("result for a parked request not replayed");
+    // A served replay names an MSHR exactly when it joined or allocated one
+    if (s.presult_served) begin
+      if (s.malloc_valid || s.mtgt_valid) begin
+        if (s.presult_cause != PARK_ON_MSHR) fail("replay served into an MSHR does not name it");
+        else if (s.presult_mshr != (s.malloc_valid ? s.mfree_idx : s.mtgt_idx))
+          fail("replay served into an MSHR names another one");
+      end else if (s.presult_cause != PARK_ANY_MSHR) begin
+        fail($sformatf("replay served without an MSHR reports cause %0d", s.presult_cause));
+      end
+    end
     pk_inflight[slot] = 0;
     if (s.presult_served) begin
       pk_valid[slot] = 0;
@@ -831,6 +848,7 @@ task automatic handle_outputs();
       pk_cause[slot] = s.presult_cause;
       pk_mshr[slot]  = s.presult_mshr;
       pk_since[slot] = now;
+      if (block_after_stay) replay_block = 1;
     end
   end
 
@@ -905,7 +923,19 @@ task automatic handle_outputs();
     m_passes[idx] = 0;
     m_retry_at[idx] = 0;
     m_count++;
-    if (s.malloc_escalate) escalations++;
+    // Only a replay that had parked on an MSHR, now retired, escalates its new MSHR
+    if (s.malloc_escalate != (s.presult_valid && pk_issue_cause[s.presult_slot] == PARK_ON_MSHR)) begin
+      fail($sformatf(
+           "allocation escalate %0d for a %s with cause %0d",
+           s.malloc_escalate,
+           s.presult_valid ? "replay" : "new operation",
+           pk_issue_cause[s.presult_slot]
+           ));
+    end
+    if (s.malloc_escalate) begin
+      escalations++;
+      escalated_lines.push_back(s.malloc_line);
+    end
     schedule_delivery(s.malloc_line);
   end
   if (s.mtgt_valid) begin
@@ -1197,6 +1227,7 @@ task automatic end_hold(int idx);
 endtask
 
 function automatic bit hpark_candidate(int idx);
+  if (replay_block) return 0;
   for (int i = 0; i < ParkEntries; i++) begin
     if (pk_valid[i] && !pk_inflight[i] && addr_line(
             pk_fe[i].req.addr
@@ -1239,7 +1270,10 @@ task automatic pick_replay();
     bit wake;
     bit in_hold;
     if (!pk_valid[i] || pk_inflight[i]) continue;
-    line   = addr_line(pk_fe[i].req.addr);
+    line = addr_line(pk_fe[i].req.addr);
+    m = mshr_find(line);
+    in_hold = (m >= 0) && (m_phase[m] == PhasePark) && (m_hpark[m] < HoldParkedMax);
+    if (replay_block) continue;
     oldest = 1;
     for (int j = 0; j < ParkEntries; j++) begin
       if (pk_valid[j] && addr_line(
@@ -1248,8 +1282,6 @@ task automatic pick_replay();
         oldest = 0;
     end
     if (!oldest) continue;
-    m = mshr_find(line);
-    in_hold = (m >= 0) && (m_phase[m] == PhasePark) && (m_hpark[m] < HoldParkedMax);
     case (pk_cause[i])
       PARK_ON_MSHR: wake = in_hold || !m_valid[pk_mshr[i]] || m_line[pk_mshr[i]] != line;
       PARK_ANY_MSHR:
@@ -1267,6 +1299,7 @@ task automatic pick_replay();
     preplay = pk_fe[best];
     preplay_slot = ParkIdxW'(best);
     preplay_hold = best_hold;
+    preplay_cause = pk_cause[best];
     if (best_hold) m_hpark[mshr_find(addr_line(pk_fe[best].req.addr))]++;
   end
 endtask
@@ -1562,6 +1595,7 @@ initial begin
   preplay = '0;
   preplay_slot = '0;
   preplay_hold = 0;
+  preplay_cause = PARK_ON_MSHR;
   pfwd = '0;
   snp = '0;
   drain_idx = '0;
@@ -1595,13 +1629,14 @@ initial begin
   wait_cycles(2);
 
   case (test_name)
-    "dr1":   test_dr1();
-    "dr2":   test_dr2();
-    "dr5":   test_dr5();
-    "dr7":   test_dr7();
-    "hits":  test_hits();
-    "err":   test_err();
-    "pers":  test_pers();
+    "dr1": test_dr1();
+    "dr2": test_dr2();
+    "dr5": test_dr5();
+    "dr7": test_dr7();
+    "hits": test_hits();
+    "err": test_err();
+    "pers": test_pers();
+    "replay_cause": test_replay_cause();
     default: test_random();
   endcase
 
@@ -1901,5 +1936,101 @@ task automatic test_pers();
   stop_persistent();
   $display("persistent: %0d forwards, %0d kicks", n_pfwd_reply, n_pkick);
   force_all = 0;
+  finish_directed();
+endtask
+
+// A replayed request escalates its new MSHR when it had parked on an MSHR that retired, and not
+// when it parked for want of a free MSHR, whatever tokens of the line the slice still holds
+task automatic test_replay_cause();
+  int idx;
+  int waited;
+  int count_before;
+  quiet();
+
+  // Leave one token and the data of line 7 in the slice
+  force_partial = 1;
+  deliver_min   = 10;
+  deliver_max   = 10;
+  send_req(make_req(7, OP_LOAD, SCOPE_CHIPLET, 1'b0));
+  wait_answered(2000);
+  wait_idle(2000, "partial fill");
+  force_partial = 0;
+  if (out_tok[7] != Tokens - 1) fail("line 7 does not hold exactly one token");
+
+  // Park an atomic on line 7 while the only MSHR waits on line 8
+  mshr_limit  = 1;
+  deliver_min = 200;
+  deliver_max = 200;
+  send_req(make_req(8, OP_LOAD, SCOPE_CHIPLET, 1'b0));
+  wait_cycles(20);
+  count_before = escalations;
+  send_req(make_req(7, OP_ATOMIC, SCOPE_DEVICE, 1'b0));
+  wait_cycles(20);
+  if (pk_count != 1 || pk_cause[pk_find_line(lines[7])] != PARK_ANY_MSHR) begin
+    fail("atomic did not park for want of an MSHR");
+  end
+  deliver_min = 10;
+  deliver_max = 10;
+  wait_answered(4000);
+  wait_idle(4000, "any-MSHR replay");
+  if (escalations != count_before) fail("replay that waited for a free MSHR escalated");
+  mshr_limit = 6;
+
+  // Park an atomic on a read MSHR of line 9, as in the DR-2 case
+  deliver_min = 30;
+  deliver_max = 30;
+  force_partial = 1;
+  hold_gap = 20;
+  send_req(make_req(9, OP_LOAD, SCOPE_CHIPLET, 1'b0));
+  send_req(make_req(9, OP_LOAD, SCOPE_CHIPLET, 1'b1));
+  wait_cycles(4);
+  xreq_block = 1;
+  send_req(make_req(9, OP_ATOMIC, SCOPE_DEVICE, 1'b0));
+  waited = 0;
+  do begin
+    @(posedge clk);
+    idx = mshr_find(lines[9]);
+    waited++;
+  end while ((idx < 0 || m_phase[idx] == PhaseWait) && waited < 2000);
+  block_after_stay = 1;
+  xreq_block = 0;
+
+  // Hold the replay back once it has stayed in the hold, until the MSHR has retired and a GETX
+  // has taken every token
+  waited = 0;
+  while ((mshr_find(
+      lines[9]
+  ) >= 0 || pk_count == 0) && waited < 4000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (pk_count != 1 || pk_cause[pk_find_line(lines[9])] != PARK_ON_MSHR) begin
+    fail("atomic is not parked on the retired MSHR");
+  end
+  force_partial = 0;
+  hold_gap = 0;
+  crsv_rate = 100;
+  begin
+    ring_req_msg_t msg;
+    msg = '0;
+    msg.kind = REQ_GETX;
+    msg.line = lines[9];
+    msg.requester = slice_id_t'(0);
+    sq.push_back(msg);
+  end
+  waited = 0;
+  while (out_tok[9] != Tokens && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (out_tok[9] != Tokens) fail("GETX did not take the tokens of line 9");
+  count_before = escalations;
+  block_after_stay = 0;
+  replay_block = 0;
+  wait_answered(4000);
+  if (escalations != count_before + 1 || escalated_lines[escalated_lines.size()-1] != lines[9]) begin
+    fail("replay whose MSHR retired did not escalate");
+  end
+  $display("replay cause: any-MSHR replay kept transient, retired-MSHR replay escalated");
   finish_directed();
 endtask

@@ -70,7 +70,7 @@ module bhr_formal_props
   end
 `endif
 
-`ifdef BHR_COVER
+`ifdef BHR_FORMAL_COVER
   // Reachability within the depth
   logic [NumSlices-1:0] pers_active_q;
 

@@ -133,7 +133,8 @@ module bhr_formal_tb;
         ok = 1'b0;
         break;
       end
-      if (!issuing && (total_accepted == total_answered) && (cycle > cycles + 100)) begin
+      if (!issuing && (total_accepted == total_answered) && (u_top.pers_active == '0)
+          && (cycle > cycles + 100)) begin
         break;
       end
     end
@@ -146,6 +147,10 @@ module bhr_formal_tb;
              u_top.u_sva.activations, u_top.u_sva.completions, u_top.u_sva.longest);
     if (total_accepted != total_answered) begin
       $error("%0d requests were never answered", total_accepted - total_answered);
+      ok = 1'b0;
+    end
+    if (u_top.pers_active != '0) begin
+      $error("persistent requests still open at the end: %b", u_top.pers_active);
       ok = 1'b0;
     end
     if (total_accepted == 0) begin

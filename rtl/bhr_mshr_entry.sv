@@ -114,7 +114,6 @@ module bhr_mshr_entry
   logic in_treq_d;
   logic ticketed_q;
   logic ticketed_d;
-  logic escalated_q;
   logic armed_q;
   logic armed_d;
   logic memwait_q;
@@ -148,7 +147,10 @@ module bhr_mshr_entry
   assign active = (phase_q == PH_SEND) || (phase_q == PH_WAIT) || (phase_q == PH_BACKOFF)
       || (phase_q == PH_ESC) || (phase_q == PH_PERS);
   assign need_all = (need_q == NEED_WRITE) || need_write_i || persistent_q || grant_i;
-  assign satisfied = state_i && (need_all ? state_all_i : state_read_i);
+  // Check the update of this cycle and the state already held, since a new attempt or a raised
+  // need can find the line's permission already there
+  assign satisfied = (state_i && (need_all ? state_all_i : state_read_i))
+      || (!state_i && (need_all ? has_all_q : has_read_q));
 
   always_comb begin
     for (int unsigned slot = 0; slot < TargetsPerMshr; slot++) begin
@@ -298,10 +300,6 @@ module bhr_mshr_entry
                 phase_d = PH_RETIRE;
               end else if (decision_i == DecideRehold) begin
                 phase_d = PH_HOLDQ;
-              end else if (escalated_q) begin
-                // The line was contended enough to need a persistent request, so go straight
-                // back to one rather than spend three timeouts on transient requests
-                phase_d = PH_ESC;
               end else begin
                 phase_d   = PH_SEND;
                 attempt_d = '0;
@@ -334,7 +332,6 @@ module bhr_mshr_entry
       error_q <= 1'b0;
       in_treq_q <= 1'b0;
       ticketed_q <= 1'b0;
-      escalated_q <= 1'b0;
       armed_q <= 1'b0;
       memwait_q <= 1'b0;
       expire_q <= 1'b0;
@@ -354,7 +351,6 @@ module bhr_mshr_entry
       error_q <= error_d;
       in_treq_q <= in_treq_d;
       ticketed_q <= ticketed_d && (phase_d == PH_ESC);
-      escalated_q <= (phase_d == PH_ESC) || (escalated_q && !alloc_i);
       armed_q <= armed_d;
       memwait_q <= memwait_d;
       expire_q <= hit_now;

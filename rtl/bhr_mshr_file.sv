@@ -108,6 +108,7 @@ module bhr_mshr_file
   localparam int unsigned TargetAddrW = $clog2(TargetDepth);
   localparam int unsigned TargetW = $bits(mshr_target_t);
   localparam logic [1:0] DecideRetire = 2'd0;
+  localparam logic [1:0] DecideRestart = 2'd2;
 
   // Tickets never wrap while one waits, because far fewer escalations can happen meanwhile
   localparam int unsigned TicketW = MshrIdxW + 6;
@@ -362,6 +363,10 @@ module bhr_mshr_file
       alloc_pred_idx_q <= free_idx_q;
       if (alloc_pred_q) begin
         pred_valid_q[alloc_pred_idx_q] <= pred_hit_i;
+      end
+      // Drop the prediction when a hold starts a new attempt, which always broadcasts
+      if (eng_decide && (eng_decision == DecideRestart)) begin
+        pred_valid_q[eng_idx] <= 1'b0;
       end
     end
   end

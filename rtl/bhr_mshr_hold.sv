@@ -63,12 +63,13 @@ module bhr_mshr_hold
   localparam int unsigned PassW = $clog2(HoldPasses + 1);
 
   typedef enum logic [2:0] {
-    ENG_IDLE      = 3'd0,
-    ENG_TARGETS   = 3'd1,
-    ENG_PARK      = 3'd2,
-    ENG_PARK_WAIT = 3'd3,
-    ENG_DRAIN     = 3'd4,
-    ENG_WAIT      = 3'd5
+    ENG_IDLE        = 3'd0,
+    ENG_TARGETS     = 3'd1,
+    ENG_TARGET_WAIT = 3'd2,
+    ENG_PARK        = 3'd3,
+    ENG_PARK_WAIT   = 3'd4,
+    ENG_DRAIN       = 3'd5,
+    ENG_WAIT        = 3'd6
   } eng_state_e;
 
   eng_state_e state_q;
@@ -81,6 +82,9 @@ module bhr_mshr_hold
   logic [TargetsPerMshr-1:0] remaining_q;
   logic [TargetsPerMshr-1:0] remaining_d;
   logic [TargetsPerMshr-1:0] remaining;
+  logic [TargetsPerMshr-1:0] sent_q;
+  logic stayed;
+  logic targets_left;
   logic out_valid_q;
   logic out_valid_d;
   logic [TargetIdxW-1:0] out_slot_q;
@@ -127,6 +131,10 @@ module bhr_mshr_hold
     end
   end
 
+  // Stop replaying once a target stays, so the targets behind it stay too
+  assign stayed = (sent_q & ~issued_i[idx_q] & unserved_i[idx_q]) != '0;
+  assign targets_left = (unserved_i[idx_q] != '0) || (tgt_valid_i && (tgt_idx_i == idx_q));
+
   // Step through targets, parked requests, the drain and the wait for outcomes
   always_comb begin
     state_d = state_q;
@@ -147,15 +155,25 @@ module bhr_mshr_hold
         end
       end
       ENG_TARGETS: begin
-        if (advance) begin
+        if (stayed) begin
+          // Withdraw a target still waiting for its pass, so it stays with the older one
+          out_valid_d = 1'b0;
+          state_d = ENG_TARGET_WAIT;
+        end else if (advance) begin
           if (remaining != '0) begin
             ram_re_o = 1'b1;
             out_valid_d = 1'b1;
             remaining_d = remaining & ~(TargetsPerMshr'(1) << next_slot);
           end else begin
             out_valid_d = 1'b0;
-            state_d = ENG_PARK;
+            state_d = ENG_TARGET_WAIT;
           end
+        end
+      end
+      ENG_TARGET_WAIT: begin
+        // Parked requests are younger than every target, so they wait while one is left
+        if (issued_i[idx_q] == '0) begin
+          state_d = targets_left ? ENG_DRAIN : ENG_PARK;
         end
       end
       ENG_PARK: begin
@@ -210,11 +228,17 @@ module bhr_mshr_hold
       rr_q <= '0;
       pers_done_q <= 1'b0;
       passes_q <= '0;
+      sent_q <= '0;
     end else begin
       state_q <= state_d;
       remaining_q <= remaining_d;
       out_valid_q <= out_valid_d;
       pers_done_q <= end_valid_o && persistent_q;
+      if (pick_valid_o) begin
+        sent_q <= '0;
+      end else if (issue_valid_o) begin
+        sent_q[issue_slot_o] <= 1'b1;
+      end
       if (pick_valid_o) begin
         idx_q <= pick;
         rr_q <= pick + 1'b1;
@@ -238,7 +262,8 @@ module bhr_mshr_hold
   end
 
   // The target comes straight from the RAM, whose output holds while no read is made
-  assign hold_valid_o = ((state_q == ENG_TARGETS) && out_valid_q) || (state_q == ENG_DRAIN);
+  assign hold_valid_o = ((state_q == ENG_TARGETS) && out_valid_q && !stayed)
+      || (state_q == ENG_DRAIN);
   always_comb begin
     hold_o = '0;
     hold_o.kind = (state_q == ENG_DRAIN) ? HOLD_DRAIN : HOLD_TARGET;
@@ -252,12 +277,14 @@ module bhr_mshr_hold
     end
   end
 
-  assign issue_valid_o = (state_q == ENG_TARGETS) && out_valid_q && hold_ready_i;
+  assign issue_valid_o = (state_q == ENG_TARGETS) && out_valid_q && !stayed && hold_ready_i;
   assign issue_slot_o  = out_slot_q;
   assign hpark_idx_o   = idx_q;
   assign pers_done_o   = pers_done_q;
 
-  `BHR_ASSERT_HANDSHAKE(hold_stable, hold_valid_o, hold_ready_i, hold_o, clk_i, rst_ni)
+  // A replay holds until taken, unless an older target of the hold stayed
+  `BHR_ASSERT(hold_stable, !$past(hold_valid_o && !hold_ready_i)
+              || stayed || (hold_valid_o && $stable(hold_o)), clk_i, rst_ni)
   `BHR_ASSERT(hold_pass_bound, passes_q <= PassW'(HoldPasses - HoldParkedMax), clk_i, rst_ni)
   `BHR_ASSERT(park_done_expected,
               !hpark_done_i || (state_q == ENG_PARK) || (state_q == ENG_PARK_WAIT), clk_i, rst_ni)

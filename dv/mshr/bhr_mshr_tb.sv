@@ -171,6 +171,7 @@ module bhr_mshr_tb;
     int escalate_cycle;
     bit was_escalated;
     bit post_pending;
+    int stay_cycle;
     // Transient request timing
     int attempt;
     bit waiting;
@@ -329,6 +330,57 @@ module bhr_mshr_tb;
       return model[idx].has_all;
     end
     return model[idx].has_read;
+  endfunction
+
+  // Start an entry of the model afresh
+  task automatic clear_model(mshr_idx_t idx);
+    model[idx].need_cycle = -1;
+    model[idx].served = '{default: 1'b0};
+    model[idx].served_cycle = '{default: 0};
+    model[idx].outstanding = '{default: 1'b0};
+    model[idx].has_read = 0;
+    model[idx].has_all = 0;
+    model[idx].state_cycle = -10;
+    model[idx].satisfied = 0;
+    model[idx].satisfied_cycle = 0;
+    model[idx].error = 0;
+    model[idx].persistent = 0;
+    model[idx].escalated = 0;
+    model[idx].escalate_cycle = 0;
+    model[idx].was_escalated = 0;
+    model[idx].post_pending = 0;
+    model[idx].waiting = 0;
+    model[idx].accept_cycle = 0;
+    model[idx].expiry = 0;
+    model[idx].paused = 0;
+    model[idx].pause_start = 0;
+    model[idx].presented = 0;
+    model[idx].pred_first = 0;
+    model[idx].pred_mask = '0;
+    model[idx].last_slot = -1;
+    model[idx].ops = 0;
+    model[idx].holds = 0;
+    model[idx].expect_pers_done = 0;
+  endtask
+
+  // The need is met by what the line holds, whether it just arrived or was there already
+  task automatic mark_satisfied(mshr_idx_t idx);
+    if (model[idx].live && permission(idx) && !model[idx].satisfied && !model[idx].error) begin
+      model[idx].satisfied = 1;
+      model[idx].satisfied_cycle = cycle;
+      model[idx].waiting = 0;
+      model[idx].paused = 0;
+      model[idx].escalated = 0;
+    end
+  endtask
+
+  function automatic bit targets_left(int idx);
+    foreach (model[idx].targets[k]) begin
+      if (!model[idx].served[k]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit outcome_owed(int idx);
@@ -677,6 +729,11 @@ module bhr_mshr_tb;
       if (model[idx].step != HS_TARGETS) begin
         fail($sformatf("parked phase of entry %0d out of order", idx));
       end
+      foreach (model[idx].targets[k]) begin
+        if (!model[idx].served[k]) begin
+          fail($sformatf("parked phase of entry %0d with target %0d left", idx, k));
+        end
+      end
       model[idx].step = HS_PARK;
       park_due = cycle + $urandom_range(1, park_delay_max);
     end
@@ -727,6 +784,10 @@ module bhr_mshr_tb;
       end else if (hold.target !== model[idx].targets[hold.slot]) begin
         fail($sformatf("target slot %0d payload differs", hold.slot));
       end
+      // Targets behind one that stayed stay too, apart from those already on their way
+      if (model[idx].stay_cycle >= 0 && cycle >= model[idx].stay_cycle + 2) begin
+        fail($sformatf("target slot %0d replayed after an earlier target stayed", hold.slot));
+      end
       model[idx].last_slot = hold.slot;
       model[idx].outstanding[hold.slot] = 1;
       done.due = cycle + 2;
@@ -736,8 +797,11 @@ module bhr_mshr_tb;
       done.drain = 0;
       done_queue.push_back(done);
     end else if (hold.kind == HOLD_DRAIN) begin
-      if (model[idx].step != HS_PARK || park_due >= 0) begin
-        fail("drain before the parked phase ended");
+      if (model[idx].step == HS_NONE) begin
+        begin_hold(idx);
+      end
+      if (model[idx].step == HS_PARK ? (park_due >= 0) : !targets_left(idx)) begin
+        fail("drain before the parked phase ended, or with the parked phase skipped for nothing");
       end
       model[idx].step = HS_NONE;
       model[idx].drain_cycle = cycle;
@@ -769,6 +833,7 @@ module bhr_mshr_tb;
       error_holds++;
     end
     model[idx].holds++;
+    model[idx].stay_cycle = -1;
     model[idx].step = HS_TARGETS;
     model[idx].last_slot = -1;
     model[idx].ops = 0;
@@ -859,8 +924,9 @@ module bhr_mshr_tb;
 
   task automatic check_request(int idx);
     slice_mask_t dest;
-    // A request loaded the cycle the need was met still leaves
-    if (model[idx].satisfied && model[idx].satisfied_cycle >= cycle - 1 && treq.attempt != 0) begin
+    // A request loaded the cycle the need was met still leaves, the first one included
+    if (model[idx].satisfied && model[idx].satisfied_cycle >= cycle - 1
+        && (treq.attempt != 0 || model[idx].holds == 0)) begin
       model[idx].waiting = 0;
       return;
     end
@@ -883,16 +949,19 @@ module bhr_mshr_tb;
       fail($sformatf("transient request from escalated entry %0d", idx));
     end
     if (treq.attempt == 0) begin
+      if (model[idx].satisfied && permission(idx) && model[idx].state_cycle >= cycle - 3) begin
+        // Permission came back in the cycle the hold decided on a new attempt, so the entry
+        // holds again and the request that was already loaded still leaves
+        return;
+      end
       if (model[idx].satisfied) begin
         // A new attempt after a hold that found the permission gone
         if (permission(idx)) begin
           fail("new attempt while the line still has permission");
         end
-        if (model[idx].was_escalated) begin
-          fail($sformatf("transient restart of entry %0d after it escalated", idx));
-        end
         restarts++;
-        model[idx].satisfied = 0;
+        model[idx].satisfied  = 0;
+        model[idx].pred_first = 0;
       end
     end else if (int'(treq.attempt) != model[idx].attempt + 1 || !model[idx].waiting) begin
       fail($sformatf("request attempt %0d after attempt %0d", treq.attempt, model[idx].attempt));
@@ -910,31 +979,6 @@ module bhr_mshr_tb;
   // Persistent slot: the oldest escalated entry first
   task automatic check_persistent();
     int head;
-    bit all_served;
-    bit need_write_now;
-    bit held;
-    // Infer the end-of-hold decision: the cycle after the drain once no outcome is owed
-    for (int i = 0; i < NumMshrs; i++) begin
-      if (model[i].live && model[i].post_pending && cycle >= model[i].drain_cycle + 1
-          && !outcome_owed(
-              i
-          )) begin
-        model[i].post_pending = 0;
-        all_served = !(tgt_valid && tgt_idx == i);
-        foreach (model[i].targets[k]) begin
-          all_served &= model[i].served[k];
-        end
-        need_write_now = model[i].need == NEED_WRITE || (need_write_valid && need_write_idx == i);
-        held = need_write_now ? model[i].has_all : model[i].has_read;
-        if (!model[i].error && !held && model[i].was_escalated) begin
-          // A line that needed a persistent request goes straight back to one
-          model[i].escalated = 1;
-          model[i].escalate_cycle = cycle + 1;
-          model[i].satisfied = 0;
-          restarts++;
-        end
-      end
-    end
     // Entries whose third attempt ran out escalate two cycles later, allocated ones at once,
     // and entries escalating together queue in index order
     for (int i = 0; i < NumMshrs; i++) begin
@@ -984,6 +1028,7 @@ module bhr_mshr_tb;
       pers_grants++;
       model[head].persistent = 1;
       model[head].escalated  = 0;
+      mark_satisfied(mshr_idx_t'(head));
       void'(esc_order.pop_front());
       void'(esc_order_cycle.pop_front());
     end
@@ -1001,7 +1046,7 @@ module bhr_mshr_tb;
       if (model[idx].live) begin
         fail($sformatf("free index %0d is live", idx));
       end
-      model[idx] = '{default: 0};
+      clear_model(idx);
       model[idx].live = 1;
       model[idx].line = alloc_line;
       model[idx].set = alloc_set;
@@ -1037,6 +1082,7 @@ module bhr_mshr_tb;
     if (need_write_valid) begin
       model[need_write_idx].need = NEED_WRITE;
       model[need_write_idx].need_cycle = cycle;
+      mark_satisfied(need_write_idx);
     end
     if (hold_done_valid && bypass_now) begin
       bypasses++;
@@ -1047,6 +1093,9 @@ module bhr_mshr_tb;
       model[hold_done_idx].served_cycle[0] = cycle;
     end else if (hold_done_valid && !drain_report) begin
       model[hold_done_idx].outstanding[hold_done_slot] = 0;
+      if (!hold_done_served && model[hold_done_idx].stay_cycle < 0) begin
+        model[hold_done_idx].stay_cycle = cycle;
+      end
       if (hold_done_served) begin
         model[hold_done_idx].served[hold_done_slot] = 1;
         model[hold_done_idx].served_cycle[hold_done_slot] = cycle;
@@ -1078,13 +1127,7 @@ module bhr_mshr_tb;
       model[idx].state_cycle = cycle;
       model[idx].has_read = (state.tokens != 0) && state.data_valid;
       model[idx].has_all = (state.tokens == Tokens) && state.data_valid;
-      if (permission(idx) && !model[idx].satisfied && !model[idx].error) begin
-        model[idx].satisfied = 1;
-        model[idx].satisfied_cycle = cycle;
-        model[idx].waiting = 0;
-        model[idx].paused = 0;
-        model[idx].escalated = 0;
-      end
+      mark_satisfied(idx);
     end
   endtask
 
@@ -1403,7 +1446,7 @@ module bhr_mshr_tb;
       fail("no new attempt after the permission was lost");
     end
 
-    // Permission lost after a persistent request: straight back to a persistent request
+    // Permission lost after a persistent request: a new transient attempt
     $display("mshr: hold, permission lost after a persistent request");
     serve_pct = 0;
     line = random_line();
@@ -1417,16 +1460,28 @@ module bhr_mshr_tb;
     end
     give_state(idx, 0, 0);
     serve_pct = 100;
+    wait_request(line, 0, 100, when);
+    run(4);
+    give_state(idx, 1, 1);
+    wait_retired(idx, 300);
+
+    // A target that joins after the target phase keeps the parked requests waiting
+    $display("mshr: hold, target joins before the parked phase");
+    line = random_line();
+    do_alloc(line, NEED_WRITE, 0, 0, idx);
+    give_state(idx, Tokens, 1);
     when = cycle;
-    while (!(pers_req_valid && pers_req_line == line) && cycle < when + 100) begin
+    while (dut.u_hold.state_q != 2 && cycle < when + 50) begin
       step();
     end
-    if (!(pers_req_valid && pers_req_line == line)) begin
-      fail("no persistent request after the permission was lost");
-    end
-    run(4);
-    give_state(idx, Tokens, 1);
+    act_tgt = 1;
+    act_tgt_idx = idx;
+    act_tgt_data = random_target();
+    step();
     wait_retired(idx, 300);
+    if (model[idx].holds < 2) begin
+      fail("a target that joined late did not get a hold of its own");
+    end
 
     // A store parks behind a read miss: the need becomes write
     $display("mshr: hold, need raised to write");

@@ -88,12 +88,17 @@ module bhr_home_agent
     output err_event_t wr_err_o
 );
 
-  localparam int unsigned ReadEntries = 8;
+  // One take per AXI read id. The table covers every MSHR of the system plus a persistent take
+  // per slice, up to the id space, so a burst of misses is rarely turned away to circle the ring.
+  localparam int unsigned TakeDemand = NumSlices * (NumMshrs + 1);
+  localparam int unsigned ReadEntries = (TakeDemand < (1 << AxiIdW)) ? TakeDemand : (1 << AxiIdW);
   localparam int unsigned WriteEntries = 8;
   localparam int unsigned ReadIdxW = $clog2(ReadEntries);
   localparam int unsigned WriteIdxW = $clog2(WriteEntries);
   localparam int unsigned ReadCntW = $clog2(ReadEntries + 1);
-  // Forward credits held at once; takes need the rest of the ring stop's home reply queue
+  // Free entries needed to accept: the count is a cycle old and four lookups can be ahead
+  localparam int unsigned AdmitMargin = 5;
+  // Forward credits held at once
   localparam int unsigned ForwardCredits = 2;
   localparam logic [2:0] BurstSize64 = 3'd6;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -104,13 +109,14 @@ module bhr_home_agent
   typedef logic [WriteEntries-1:0] write_mask_t;
   typedef logic [ReadCntW-1:0] read_cnt_t;
 
+  // MEMWAIT is tracked beside the state, so the take does not wait for it
   typedef enum logic [2:0] {
     RD_IDLE,
-    RD_RESERVE_WAIT,
-    RD_MEMWAIT,
-    RD_RESERVE_REPLY,
     RD_ISSUE,
-    RD_READ
+    RD_READ,
+    RD_DATA,
+    RD_REPLY,
+    RD_SEND
   } rd_state_e;
 
   // A take on its way through the lookup stages
@@ -150,12 +156,17 @@ module bhr_home_agent
   slice_id_t [ReadEntries-1:0] rd_dest_q;
   logic [ReadEntries-1:0] rd_persistent_q;
   logic [ReadEntries-1:0] rd_sector_q;
+  axi_user_t [ReadEntries-1:0] rd_user_q;
   logic [ReadEntries-1:0] rd_spoiled_q;
   logic [ReadEntries-1:0] rd_spoiled_d;
   logic [ReadEntries-1:0] rd_rerr_q;
   logic [ReadEntries-1:0] rd_rerr_d;
   write_mask_t [ReadEntries-1:0] rd_wait_q;
   write_mask_t [ReadEntries-1:0] rd_wait_d;
+  read_mask_t mw_want_q;
+  read_mask_t mw_want_d;
+  read_mask_t mw_held_q;
+  read_mask_t mw_held_d;
   read_mask_t rd_busy;
   read_mask_t rd_free;
 
@@ -193,7 +204,7 @@ module bhr_home_agent
   slice_mask_t c_winners_q;
 
   read_cnt_t free_count;
-  read_cnt_t inflight;
+  logic admit_q;
   logic admit;
   logic take_from_table;
   slice_id_t take_slice;
@@ -207,9 +218,16 @@ module bhr_home_agent
     end
   end
 
-  // Admit only while every take in flight can still find a free entry
-  assign inflight = read_cnt_t'(a_valid_q) + read_cnt_t'(b_valid_q) + read_cnt_t'(c_valid_q);
-  assign admit = mem_ready_i && (free_count > inflight);
+  // Admit from a registered count, which keeps the table out of the ring stop's grant path
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      admit_q <= 1'b0;
+    end else begin
+      admit_q <= (free_count >= read_cnt_t'(AdmitMargin));
+    end
+  end
+
+  assign admit = mem_ready_i && admit_q;
   assign take_from_table = admit && (ph_take != '0);
   assign take_slice = lowest_slice(ph_take);
   assign req_ready_o = admit && (ph_take == '0);
@@ -366,30 +384,52 @@ module bhr_home_agent
   assign filter_clear = ra_advance;
   assign filter_clear_line = ra_q.hdr.line;
 
-  // Response credit reservations, for takes and for persistent forwards
+  // Response credit reservations: MEMWAIT, replies and persistent forwards.
+  //
+  // No credit is held across a take. Each take owns its entry of the line buffer from
+  // allocation, so the R channel always drains, and the reply waits there for a credit toward
+  // the requester. The home agent thus waits only on AXI and on credits toward caches. A cache
+  // returns those credits as it pops responses, which waits at most on credits toward home
+  // agents, and a home agent pops its own responses into the write path (AXI) or onto a forward
+  // credit it already holds. The chain has no cycle, so it cannot deadlock.
+  //
+  // An offer stays up two cycles, one on each turn of a shared last credit, and then gives way
+  // to the next entry, so one requester without credits does not hold up the others. The ring
+  // stop's ready depends on the destination alone, so a withdrawn offer takes nothing.
 
   logic rs_valid_q;
   logic rs_forward_q;
+  logic rs_memwait_q;
+  logic rs_age_q;
   read_idx_t rs_read_q;
   slice_id_t rs_slice_q;
   slice_id_t rs_dest_q;
   logic rs_prefer_forward_q;
   logic rs_fire;
+  logic rs_withdraw;
   logic rs_load;
   read_mask_t rs_read_want;
+  read_mask_t rs_read_offered;
   slice_mask_t rs_forward_want;
+  slice_mask_t rs_forward_offered;
   logic rs_pick_forward;
   read_idx_t rs_pick_read;
   slice_id_t rs_pick_slice;
 
+  assign rs_read_offered = (rs_valid_q && !rs_forward_q) ? (read_mask_t'(1) << rs_read_q) : '0;
+  assign rs_forward_offered = (rs_valid_q && rs_forward_q) ? (slice_mask_t'(1) << rs_slice_q) : '0;
+
+  // A reply is reserved only after its MEMWAIT has gone, so the two arrive in order
   for (genvar e = 0; e < ReadEntries; e++) begin : g_rsv_want
-    assign rs_read_want[e] = (rd_state_q[e] inside {RD_RESERVE_WAIT, RD_RESERVE_REPLY});
+    assign rs_read_want[e] = !rs_read_offered[e] && (mw_want_q[e]
+        || ((rd_state_q[e] == RD_DATA) && !mw_held_q[e]));
   end
-  assign rs_forward_want = ph_reserve;
+  assign rs_forward_want = ph_reserve & ~rs_forward_offered;
 
   assign rs_fire = rs_valid_q && rsv_ready_i;
+  assign rs_withdraw = rs_valid_q && !rsv_ready_i && rs_age_q;
 
-  // Rotate among takes, starting after the last one served, so none waits forever
+  // Rotate among takes, starting after the last one offered, so none waits forever
   read_idx_t  rs_last_read_q;
   read_mask_t rs_read_after;
   read_idx_t  rs_pick_after;
@@ -406,12 +446,15 @@ module bhr_home_agent
   assign rs_pick_read = (rs_read_after != '0) ? rs_pick_after : rs_pick_first;
   assign rs_pick_slice = lowest_slice(rs_forward_want);
   assign rs_pick_forward = (rs_forward_want != '0) && (rs_prefer_forward_q || (rs_read_want == '0));
-  assign rs_load = !rs_valid_q && mem_ready_i && ((rs_read_want != '0) || (rs_forward_want != '0));
+  assign rs_load = (!rs_valid_q || rs_fire || rs_withdraw) && mem_ready_i
+                   && ((rs_read_want != '0) || (rs_forward_want != '0));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rs_valid_q          <= 1'b0;
       rs_forward_q        <= 1'b0;
+      rs_memwait_q        <= 1'b0;
+      rs_age_q            <= 1'b0;
       rs_read_q           <= '0;
       rs_slice_q          <= '0;
       rs_dest_q           <= '0;
@@ -424,12 +467,16 @@ module bhr_home_agent
       if (rs_load) begin
         rs_valid_q          <= 1'b1;
         rs_forward_q        <= rs_pick_forward;
+        rs_memwait_q        <= mw_want_q[rs_pick_read];
+        rs_age_q            <= 1'b0;
         rs_read_q           <= rs_pick_read;
         rs_slice_q          <= rs_pick_slice;
         rs_dest_q           <= rs_pick_forward ? rs_pick_slice : rd_dest_q[rs_pick_read];
         rs_prefer_forward_q <= !rs_pick_forward;
-      end else if (rs_fire) begin
+      end else if (rs_fire || rs_withdraw) begin
         rs_valid_q <= 1'b0;
+      end else if (rs_valid_q) begin
+        rs_age_q <= 1'b1;
       end
     end
   end
@@ -474,34 +521,68 @@ module bhr_home_agent
   assign axi_arsize_o = BurstSize64;
   assign axi_arburst_o = BurstIncr;
 
-  // R channel: the first beat waits in RAM, the last one in the reply register
+  // R channel: both beats land in the take's line buffer entry, so R is always ready
 
   logic r_fire;
+  logic r_last;
   read_idx_t r_idx;
   logic r_error;
-  logic rep_valid_q;
-  read_idx_t rep_idx_q;
-  logic [AxiDataW-1:0] rep_beat1_q;
-  axi_user_t rep_user_q;
-  logic rep_error_q;
-  logic rep_done;
-  logic [AxiDataW-1:0] rep_beat0;
+  logic r_failed;
+  logic r_empty;
+  logic r_drop;
 
   assign r_idx = read_idx_t'(axi_rid_i);
   assign r_error = axi_rresp_i inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
-  // Ready only with the reply register empty, which keeps the push arbitration off the port
-  assign axi_rready_o = mem_ready_i && !rep_valid_q;
+  assign axi_rready_o = mem_ready_i;
   assign r_fire = axi_rvalid_i && axi_rready_o;
+  assign r_last = r_fire && axi_rlast_i;
+  assign r_failed = rd_rerr_q[r_idx] || r_error;
+  assign r_empty = !r_failed && (axi_ruser_i.count == '0);
+  // A persistent take that found nothing has no reply
+  assign r_drop = r_empty && rd_persistent_q[r_idx];
+
+  assign filter_set = r_last && !r_failed && !rd_spoiled_q[r_idx];
+  assign filter_set_line = rd_line_q[r_idx];
+
+  // Reply register, loaded from the line buffer once the reply credit is held
+  read_mask_t rep_want;
+  logic rep_load;
+  read_idx_t rep_pick;
+  logic rep_valid_q;
+  read_idx_t rep_idx_q;
+  logic [AxiDataW-1:0] rep_beat0;
+  logic [AxiDataW-1:0] rep_beat1;
+  logic push_reply;
+
+  for (genvar e = 0; e < ReadEntries; e++) begin : g_rep_want
+    assign rep_want[e] = (rd_state_q[e] == RD_REPLY);
+  end
+
+  assign rep_load = (!rep_valid_q || push_reply) && (rep_want != '0);
+  assign rep_pick = lowest_read(rep_want);
 
   bhr_ram_1r1w #(
       .Depth(ReadEntries),
       .Width(AxiDataW)
-  ) u_first_beat (
+  ) u_line_beat0 (
       .clk_i  (clk_i),
-      .re_i   (r_fire && axi_rlast_i),
-      .raddr_i(r_idx),
+      .re_i   (rep_load),
+      .raddr_i(rep_pick),
       .rdata_o(rep_beat0),
       .we_i   (r_fire && !axi_rlast_i),
+      .waddr_i(r_idx),
+      .wdata_i(axi_rdata_i)
+  );
+
+  bhr_ram_1r1w #(
+      .Depth(ReadEntries),
+      .Width(AxiDataW)
+  ) u_line_beat1 (
+      .clk_i  (clk_i),
+      .re_i   (rep_load),
+      .raddr_i(rep_pick),
+      .rdata_o(rep_beat1),
+      .we_i   (r_last),
       .waddr_i(r_idx),
       .wdata_i(axi_rdata_i)
   );
@@ -510,30 +591,25 @@ module bhr_home_agent
     if (!rst_ni) begin
       rep_valid_q <= 1'b0;
       rep_idx_q   <= '0;
-      rep_beat1_q <= '0;
-      rep_user_q  <= '0;
-      rep_error_q <= 1'b0;
     end else begin
-      if (r_fire && axi_rlast_i) begin
+      if (rep_load) begin
         rep_valid_q <= 1'b1;
-        rep_idx_q   <= r_idx;
-        rep_beat1_q <= axi_rdata_i;
-        rep_user_q  <= axi_ruser_i;
-        rep_error_q <= rd_rerr_q[r_idx] || r_error;
-      end else if (rep_done) begin
+        rep_idx_q   <= rep_pick;
+      end else if (push_reply) begin
         rep_valid_q <= 1'b0;
       end
     end
   end
 
   // Reply: memory's tokens, MEMDONE when it held none, or an error
+  logic rep_error;
   logic rep_empty;
-  logic rep_cancel;
+  axi_user_t rep_user;
   rsp_pkt_t rep_pkt;
 
-  assign rep_empty  = !rep_error_q && (rep_user_q.count == '0);
-  // A persistent take that found nothing returns its credit
-  assign rep_cancel = rep_empty && rd_persistent_q[rep_idx_q];
+  assign rep_error = rd_rerr_q[rep_idx_q];
+  assign rep_user  = rd_user_q[rep_idx_q];
+  assign rep_empty = !rep_error && (rep_user.count == '0);
 
   always_comb begin
     rep_pkt.hdr = '{
@@ -542,38 +618,30 @@ module bhr_home_agent
         agent: AGENT_CACHE,
         src: slice_id_i,
         line: rd_line_q[rep_idx_q],
-        count: (rep_error_q ? '0 : rep_user_q.count),
-        owner: (!rep_error_q && rep_user_q.owner),
+        count: (rep_error ? '0 : rep_user.count),
+        owner: (!rep_error && rep_user.owner),
         dirty: 1'b0,
-        has_data: (!rep_error_q && rep_user_q.owner),
+        has_data: (!rep_error && rep_user.owner),
         memory: 1'b1,
-        error: rep_error_q,
+        error: rep_error,
         first_sector: rd_sector_q[rep_idx_q]
     };
-    rep_pkt.data = {rep_beat1_q, rep_beat0};
+    rep_pkt.data = {rep_beat1, rep_beat0};
   end
 
-  assign filter_set = rep_done && !rep_error_q && !rd_spoiled_q[rep_idx_q];
-  assign filter_set_line = rd_line_q[rep_idx_q];
+  // Push port: forwards first, then MEMWAIT, whose requester's timer is running, then replies
 
-  // Push port: forwards first, then replies, then MEMWAIT
-
-  read_mask_t memwait_want;
   read_idx_t memwait_idx;
   logic push_forward;
-  logic push_reply;
   logic push_memwait;
   rsp_pkt_t forward_pkt;
   rsp_pkt_t memwait_pkt;
 
-  for (genvar e = 0; e < ReadEntries; e++) begin : g_memwait_want
-    assign memwait_want[e] = (rd_state_q[e] == RD_MEMWAIT);
-  end
-  assign memwait_idx  = lowest_read(memwait_want);
+  assign memwait_idx  = lowest_read(mw_held_q);
 
   assign push_forward = ra_valid_q && ra_forward;
-  assign push_reply   = !push_forward && rep_valid_q && !rep_cancel;
-  assign push_memwait = !push_forward && !push_reply && (memwait_want != '0);
+  assign push_memwait = !push_forward && (mw_held_q != '0);
+  assign push_reply   = !push_forward && !push_memwait && rep_valid_q;
 
   always_comb begin
     forward_pkt = ra_q;
@@ -601,20 +669,16 @@ module bhr_home_agent
   end
 
   assign push_valid_o = push_forward || push_reply || push_memwait;
-  assign push_o = push_forward ? forward_pkt : (push_reply ? rep_pkt : memwait_pkt);
+  assign push_o = push_forward ? forward_pkt : (push_memwait ? memwait_pkt : rep_pkt);
 
-  // Cancel port: the reply first, so the R channel keeps draining
-  logic cancel_reply;
+  // Cancel port: unused forward credits
   logic cancel_forward;
   slice_id_t cancel_slice;
 
-  assign cancel_reply = rep_valid_q && rep_cancel;
-  assign cancel_forward = !cancel_reply && (ph_cancel != '0);
+  assign cancel_forward = (ph_cancel != '0);
   assign cancel_slice = lowest_slice(ph_cancel);
-  assign rsv_cancel_o = cancel_reply || cancel_forward;
-  assign rsv_cancel_dest_o = cancel_reply ? rd_dest_q[rep_idx_q] : cancel_slice;
-
-  assign rep_done = rep_valid_q && (rep_cancel || push_reply);
+  assign rsv_cancel_o = cancel_forward;
+  assign rsv_cancel_dest_o = cancel_slice;
 
   // Take tracker updates
 
@@ -635,6 +699,8 @@ module bhr_home_agent
     rd_spoiled_d = rd_spoiled_q;
     rd_rerr_d    = rd_rerr_q;
     rd_wait_d    = rd_wait_q;
+    mw_want_d    = mw_want_q;
+    mw_held_d    = mw_held_q;
 
     for (int e = 0; e < ReadEntries; e++) begin
       rd_wait_d[e] = rd_wait_q[e] & ~wr_done;
@@ -648,13 +714,17 @@ module bhr_home_agent
       end
     end
 
-    // One credit at a time: the MEMWAIT credit is used before the reply credit is reserved
     if (rs_fire && !rs_forward_q) begin
-      rd_state_d[rs_read_q] = (rd_state_q[rs_read_q] == RD_RESERVE_WAIT) ? RD_MEMWAIT : RD_ISSUE;
+      if (rs_memwait_q) begin
+        mw_want_d[rs_read_q] = 1'b0;
+        mw_held_d[rs_read_q] = 1'b1;
+      end else begin
+        rd_state_d[rs_read_q] = RD_REPLY;
+      end
     end
 
     if (push_memwait) begin
-      rd_state_d[memwait_idx] = RD_RESERVE_REPLY;
+      mw_held_d[memwait_idx] = 1'b0;
     end
 
     if (ar_load) begin
@@ -665,15 +735,26 @@ module bhr_home_agent
       rd_rerr_d[r_idx] = 1'b1;
     end
 
-    if (rep_done) begin
+    if (r_last) begin
+      rd_rerr_d[r_idx]  = r_failed;
+      rd_state_d[r_idx] = r_drop ? RD_IDLE : RD_DATA;
+    end
+
+    if (rep_load) begin
+      rd_state_d[rep_pick] = RD_SEND;
+    end
+
+    if (push_reply) begin
       rd_state_d[rep_idx_q] = RD_IDLE;
     end
 
     if (c_alloc) begin
-      rd_state_d[c_idx]   = c_q.persistent ? RD_RESERVE_REPLY : RD_RESERVE_WAIT;
+      rd_state_d[c_idx]   = RD_ISSUE;
       rd_spoiled_d[c_idx] = 1'b0;
       rd_rerr_d[c_idx]    = 1'b0;
       rd_wait_d[c_idx]    = c_wait;
+      mw_want_d[c_idx]    = !c_q.persistent;
+      mw_held_d[c_idx]    = 1'b0;
     end
   end
 
@@ -684,14 +765,22 @@ module bhr_home_agent
       rd_dest_q       <= '0;
       rd_persistent_q <= '0;
       rd_sector_q     <= '0;
+      rd_user_q       <= '0;
       rd_spoiled_q    <= '0;
       rd_rerr_q       <= '0;
       rd_wait_q       <= '0;
+      mw_want_q       <= '0;
+      mw_held_q       <= '0;
     end else begin
       rd_state_q   <= rd_state_d;
       rd_spoiled_q <= rd_spoiled_d;
       rd_rerr_q    <= rd_rerr_d;
       rd_wait_q    <= rd_wait_d;
+      mw_want_q    <= mw_want_d;
+      mw_held_q    <= mw_held_d;
+      if (r_last) begin
+        rd_user_q[r_idx] <= axi_ruser_i;
+      end
       if (c_alloc) begin
         rd_line_q[c_idx]       <= c_q.line;
         rd_dest_q[c_idx]       <= c_dest;
@@ -773,18 +862,17 @@ module bhr_home_agent
     if (!rst_ni) begin
       rd_err_o <= '0;
     end else begin
-      rd_err_o.valid <= rep_done && rep_error_q;
+      rd_err_o.valid <= r_last && r_failed;
       rd_err_o.kind  <= ERR_AXI_READ;
-      rd_err_o.line  <= rd_line_q[rep_idx_q];
+      rd_err_o.line  <= rd_line_q[r_idx];
     end
   end
 
   // Assertions
 
-  // Handshakes
+  // Handshakes. A reservation offer may be withdrawn, because it takes nothing until ready.
   `BHR_ASSERT_HANDSHAKE(home_ar_stable, axi_arvalid_o, axi_arready_i, {axi_arid_o, axi_araddr_o},
                         clk_i, rst_ni)
-  `BHR_ASSERT_HANDSHAKE(home_rsv_stable, rsv_valid_o, rsv_ready_i, rsv_dest_o, clk_i, rst_ni)
   `BHR_ASSERT_KNOWN(home_valids_known, {req_ready_o, rsp_ready_o, rsv_valid_o, rsv_cancel_o,
                                         push_valid_o, axi_arvalid_o, axi_rready_o}, clk_i, rst_ni)
 
@@ -808,15 +896,29 @@ module bhr_home_agent
   `BHR_ASSERT(home_r_expected,
               !r_fire || ((int'(axi_rid_i) < int'(ReadEntries)) && (rd_state_q[r_idx] == RD_READ)),
               clk_i, rst_ni)
-  `BHR_ASSERT(home_rep_entry, !rep_valid_q || (rd_state_q[rep_idx_q] == RD_READ), clk_i, rst_ni)
+  `BHR_ASSERT(home_rep_entry, !rep_valid_q || (rd_state_q[rep_idx_q] == RD_SEND), clk_i, rst_ni)
   `BHR_ASSERT(home_ar_entry, !ar_valid_q || (rd_state_q[ar_idx_q] == RD_READ), clk_i, rst_ni)
+  `BHR_ASSERT(
+      home_offer_wanted,
+      !(rs_valid_q && !rs_forward_q) || (rs_memwait_q ? mw_want_q[rs_read_q] : (rd_state_q[rs_read_q] == RD_DATA)),
+      clk_i, rst_ni)
+
+  // MEMWAIT goes to transient requesters only, and ahead of the reply
+  for (genvar e = 0; e < ReadEntries; e++) begin : g_memwait_check
+    `BHR_ASSERT(home_memwait_transient, !(mw_want_q[e] || mw_held_q[e]) || !rd_persistent_q[e],
+                clk_i, rst_ni)
+    `BHR_ASSERT(
+        home_memwait_first,
+        !(mw_want_q[e] || mw_held_q[e]) || (rd_state_q[e] inside {RD_ISSUE, RD_READ, RD_DATA}),
+        clk_i, rst_ni)
+    `BHR_ASSERT(home_memwait_single, !(mw_want_q[e] && mw_held_q[e]), clk_i, rst_ni)
+  end
 
   // Never more than T tokens in one message
   `BHR_ASSERT(home_push_tokens, !push_valid_o || (push_o.hdr.count <= token_cnt_t'(Tokens)), clk_i,
               rst_ni)
   `BHR_ASSERT(home_memory_owner_counted,
-              !rep_valid_q || rep_error_q || !rep_user_q.owner || (rep_user_q.count != '0), clk_i,
-              rst_ni)
+              !r_last || r_failed || !axi_ruser_i.owner || (axi_ruser_i.count != '0), clk_i, rst_ni)
 
   // No take while an earlier write to its line is outstanding
   for (genvar w = 0; w < WriteEntries; w++) begin : g_order_check

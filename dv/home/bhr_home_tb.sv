@@ -860,20 +860,105 @@ module bhr_home_tb;
     end
     drain();
 
-    $display("race: a return accepted while a take waits for its credit is collected by it");
+    $display("race: a take whose reply waits for a credit leaves a later return at memory");
     return_tokens(1, line, 1, 1'b0);
     wait_memory(line, 1);
     drain();
     rsv_blocked_q[7] <= 1'b1;
     start = push_log.size();
+    reads_before = u_mem.reads_done;
     send_req(REQ_GETX, line, 7);
-    tick(40);
+    while (u_mem.reads_done == reads_before) begin
+      tick();
+    end
     return_tokens(5, line, 3, 1'b0);
-    tick(10);
+    wait_memory(line, 3);
+    if (count_pushes(7, line, RSP_TOK, start) != 0) begin
+      fail("reply pushed toward a slice without a credit");
+    end
     rsv_blocked_q[7] <= 1'b0;
     wait_push(7, line, RSP_TOK, packet, start);
-    if (packet.hdr.count != 4) begin
-      fail($sformatf("take waiting on a credit gave %0d tokens, expected 4", packet.hdr.count));
+    if (packet.hdr.count != 1) begin
+      fail($sformatf("take waiting on a credit gave %0d tokens, expected 1", packet.hdr.count));
+    end
+
+    $display("race: the return left the filter clear, so the next GETX collects it");
+    start = push_log.size();
+    send_req(REQ_GETX, line, 2);
+    wait_push(2, line, RSP_TOK, packet, start);
+    if (packet.hdr.count != 3) begin
+      fail($sformatf("take after a held reply gave %0d tokens, expected 3", packet.hdr.count));
+    end
+  endtask
+
+  // A burst of misses fills the take table while one requester has no credits: R never
+  // waits, every other requester is answered, and the held replies follow the credit
+  int unsigned r_stall_cycles = 0;
+
+  always @(posedge clk) begin
+    if (rst_ni && axi_rvalid && !axi_rready) begin
+      r_stall_cycles++;
+    end
+  end
+
+  task automatic test_depth();
+    localparam slice_id_t Blocked = 3;
+    line_t burst[$];
+    line_t candidate;
+    rsp_pkt_t packet;
+    int unsigned start;
+    int unsigned takes;
+    takes = 2 ** AxiIdW - 8;
+    candidate = line_t'(41'h0_7777_0000);
+    while (burst.size() < takes) begin
+      candidate = candidate + line_t'(13);
+      if (home_slice(candidate) == HomeSlice) begin
+        burst.push_back(candidate);
+        lines.push_back(candidate);
+      end
+    end
+
+    $display("depth: %0d GETS at once, replies toward slice %0d held without credits", takes,
+             Blocked);
+    rsv_blocked_q[Blocked] <= 1'b1;
+    max_reads_open = 0;
+    r_stall_cycles = 0;
+    start = push_log.size();
+    foreach (burst[i]) begin
+      send_req(REQ_GETS, burst[i], slice_id_t'(i % NumSlices), 1'(i / NumSlices));
+    end
+    foreach (burst[i]) begin
+      if (slice_id_t'(i % NumSlices) != Blocked) begin
+        wait_push(slice_id_t'(i % NumSlices), burst[i], RSP_TOK, packet, start);
+      end
+    end
+    $display("depth: at most %0d reads were open, R waited %0d cycles", max_reads_open,
+             r_stall_cycles);
+    if (max_reads_open < takes - 8) begin
+      fail($sformatf("only %0d reads open at once, expected at least %0d", max_reads_open,
+                     takes - 8));
+    end
+    if (r_stall_cycles != 0) begin
+      fail("the R channel waited while replies were held for credits");
+    end
+    foreach (burst[i]) begin
+      if ((slice_id_t'(i % NumSlices) == Blocked)
+          && (count_pushes(Blocked, burst[i], RSP_TOK, start) != 0)) begin
+        fail("reply pushed toward a slice without a credit");
+      end
+    end
+
+    $display("depth: credits back, the held replies follow");
+    rsv_blocked_q[Blocked] <= 1'b0;
+    foreach (burst[i]) begin
+      if (slice_id_t'(i % NumSlices) == Blocked) begin
+        wait_push(Blocked, burst[i], RSP_TOK, packet, start);
+        if ((packet.hdr.count != token_cnt_t'(Tokens)) || !packet.hdr.owner
+            || (packet.data != get_golden(burst[i]))) begin
+          fail($sformatf("held reply for line %h gave count %0d owner %0d", burst[i],
+                         packet.hdr.count, packet.hdr.owner));
+        end
+      end
     end
   endtask
 
@@ -1329,6 +1414,7 @@ module bhr_home_tb;
       "read_error": test_read_error();
       "write_error": test_write_error();
       "persistent": test_persistent();
+      "depth": test_depth();
       "random": test_random(random_cycles);
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));

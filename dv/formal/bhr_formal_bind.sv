@@ -43,13 +43,15 @@ bind bhr_pipe bhr_formal_pipe_acct u_formal_acct (
   .write_line_o    ()
 );
 
-bind bhr_home_agent bhr_formal_home_acct u_formal_acct (
+bind bhr_home_agent bhr_formal_home_acct #(
+  .Entries(ReadEntries)
+) u_formal_acct (
   .ret_valid_i(ra_valid_q),
   .ret_hdr_i  (ra_q.hdr),
-  .rep_valid_i(rep_valid_q),
-  .rep_error_i(rep_error_q),
-  .rep_user_i (rep_user_q),
-  .rep_line_i (rd_line_q[rep_idx_q]),
+  .state_i    (rd_state_q),
+  .error_i    (rd_rerr_q),
+  .user_i     (rd_user_q),
+  .line_i     (rd_line_q),
   .tokens_o   (),
   .owners_o   ()
 );
@@ -65,6 +67,8 @@ bind bhr_home_write bhr_formal_write_acct #(
 );
 
 bind bhr_ptable bhr_formal_pers_acct u_formal_acct (
-  .active_i(own_state_q != OWN_IDLE),
-  .active_o()
+  .state_i  (own_state_q),
+  .state_o  (),
+  .active_o (),
+  .sending_o()
 );

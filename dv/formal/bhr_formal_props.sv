@@ -5,6 +5,7 @@ module bhr_formal_props
   import bhr_formal_pkg::*;
 #(
   parameter int unsigned PersBound = 450,
+  parameter int unsigned SendBound = 16,
   parameter int unsigned AgeW = 10,
   parameter int unsigned TimeoutMin = 1,
   parameter int unsigned TimeoutMax = 4
@@ -22,6 +23,7 @@ module bhr_formal_props
   input logic [Lines-1:0]               mem_empty_i,
   input logic [NumSlices-1:0]           pers_active_i,
   input logic [NumSlices-1:0][AgeW-1:0] pers_age_i,
+  input logic [NumSlices-1:0][AgeW-1:0] send_age_i,
   input logic                           mem_clash_i,
   input logic [NumSlices-1:0]           mem_untracked_i
 );
@@ -67,6 +69,8 @@ module bhr_formal_props
   for (genvar s = 0; s < NumSlices; s++) begin : g_progress
     persistent_completes: assert property (@(posedge clk_i)
         !check_en_i || (int'(pers_age_i[s]) <= PersBound));
+    persistent_message_sent: assert property (@(posedge clk_i)
+        !check_en_i || (int'(send_age_i[s]) <= SendBound));
   end
 `endif
 
@@ -107,6 +111,7 @@ bind bhr_formal_top bhr_formal_props #(
   .mem_empty_i    ({mem_meta[1].count == '0, mem_meta[0].count == '0}),
   .pers_active_i  (pers_active),
   .pers_age_i     (pers_age_q),
+  .send_age_i     (send_age_q),
   .mem_clash_i    (mem_clash),
   .mem_untracked_i(mem_untracked)
 );

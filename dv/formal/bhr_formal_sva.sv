@@ -4,7 +4,8 @@ module bhr_formal_sva
   import bhr_pkg::*;
   import bhr_formal_pkg::*;
 #(
-  parameter int unsigned PersBound = 450
+  parameter int unsigned PersBound = 450,
+  parameter int unsigned SendBound = 16
 ) (
   input logic                 clk_i,
   input logic                 check_en_i,
@@ -13,6 +14,8 @@ module bhr_formal_sva
   input logic [NumSlices-1:0] writer_ok_i,
   input logic [NumSlices-1:0] tag_read_ok_i,
   input logic [NumSlices-1:0] pers_active_i,
+  input logic [NumSlices-1:0] pers_sending_i,
+  input logic [NumSlices-1:0][1:0] pers_state_i,
   input logic                 mem_clash_i,
   input logic [NumSlices-1:0] mem_untracked_i
 );
@@ -76,6 +79,15 @@ module bhr_formal_sva
       $error("slice %0d persistent request open for more than %0d cycles", s, PersBound);
     end
 
+    // PACT and PDEACT leave for the ring stop within their own bound
+    persistent_message_sent: assert property (@(posedge clk_i) disable iff (!check_en_i)
+        (pers_sending_i[s] && !($stable(pers_state_i[s]) && $past(pers_sending_i[s])))
+        |-> ##[1:SendBound] $changed(pers_state_i[s]))
+    else begin
+      failures++;
+      $error("slice %0d persistent message not sent within %0d cycles", s, SendBound);
+    end
+
     persistent_activates: cover property (@(posedge clk_i) disable iff (!check_en_i)
         $rose(pers_active_i[s]));
   end
@@ -114,6 +126,8 @@ bind bhr_formal_top bhr_formal_sva u_sva (
   .writer_ok_i    (writer_ok),
   .tag_read_ok_i  (tag_read_ok),
   .pers_active_i  (pers_active),
+  .pers_sending_i (pers_sending),
+  .pers_state_i   ({pers_state[2], pers_state[1], pers_state[0]}),
   .mem_clash_i    (mem_clash),
   .mem_untracked_i(mem_untracked)
 );

@@ -143,6 +143,8 @@ module bhr_formal_top
   logic      [NumSlices-1:0] tag_read_ok;
   logic      [NumSlices-1:0] data_write;
   logic      [NumSlices-1:0] pers_active;
+  logic      [NumSlices-1:0] pers_sending;
+  logic      [1:0]           pers_state    [NumSlices];
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
     localparam slice_id_t Id = slice_id_t'(s);
@@ -403,6 +405,8 @@ module bhr_formal_top
     assign data_write[s] = u_dut.u_pipe.u_formal_acct.write_valid_o;
     assign tag_read_ok[s] = u_dut.u_pipe.u_tags.u_formal_acct.read_ok_o;
     assign pers_active[s] = u_dut.u_ptable.u_formal_acct.active_o;
+    assign pers_sending[s] = u_dut.u_ptable.u_formal_acct.sending_o;
+    assign pers_state[s] = u_dut.u_ptable.u_formal_acct.state_o;
   end
 
   // Totals over the ring, every slice and memory
@@ -428,20 +432,33 @@ module bhr_formal_top
     end
   end
 
-  // Age of each slice's own persistent request, from grant to PDEACT
+  // Age of each slice's own persistent request, from grant to PDEACT, and of its wait to send
+  // PACT or PDEACT
   localparam int unsigned AgeW = 10;
 
   logic [NumSlices-1:0][AgeW-1:0] pers_age_q;
+  logic [NumSlices-1:0][AgeW-1:0] send_age_q;
+  logic [1:0]                     pers_state_q [NumSlices];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pers_age_q <= '0;
+      send_age_q <= '0;
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        pers_state_q[s] <= '0;
+      end
     end else begin
       for (int unsigned s = 0; s < NumSlices; s++) begin
+        pers_state_q[s] <= pers_state[s];
         if (!pers_active[s]) begin
           pers_age_q[s] <= '0;
         end else if (pers_age_q[s] != '1) begin
           pers_age_q[s] <= pers_age_q[s] + 1'b1;
+        end
+        if (!pers_sending[s] || (pers_state[s] != pers_state_q[s])) begin
+          send_age_q[s] <= '0;
+        end else if (send_age_q[s] != '1) begin
+          send_age_q[s] <= send_age_q[s] + 1'b1;
         end
       end
     end

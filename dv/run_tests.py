@@ -7,7 +7,9 @@ import os
 import re
 import shlex
 import subprocess
+import hashlib
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -67,8 +69,31 @@ def flatten(filelist, base, out):
     return out
 
 
-VERILATOR = ("verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint -Wno-style "
-             "-f files.f --top-module {top} -Mdir obj -o sim && obj/sim +verilator+seed+{seed} {plusargs}")
+VERILATOR_BUILD = ("verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint "
+                   "-Wno-style -f files.f --top-module {top} -Mdir obj -o sim")
+VERILATOR_RUN = "{binary} +verilator+seed+{seed} {plusargs}"
+
+# Tests with the same top and file list share one Verilator build
+BUILD_LOCKS = {}
+BUILD_LOCKS_GUARD = threading.Lock()
+
+
+def shared_build(build, top, words, log):
+    """Build one coverage binary per top and file list, and return its path."""
+    key = hashlib.sha1((top + "\n" + "\n".join(words)).encode()).hexdigest()[:16]
+    with BUILD_LOCKS_GUARD:
+        lock = BUILD_LOCKS.setdefault(key, threading.Lock())
+    folder = build / "_builds" / key
+    binary = folder / "obj" / "sim"
+    with lock:
+        if not binary.exists():
+            folder.mkdir(parents=True, exist_ok=True)
+            (folder / "files.f").write_text("\n".join(words) + "\n")
+            with open(folder / "build.log", "w") as output:
+                subprocess.run(["bash", "-c", VERILATOR_BUILD.format(top=top)], cwd=folder,
+                               stdout=output, stderr=subprocess.STDOUT, stdin=subprocess.DEVNULL)
+        log.write(f"coverage build: {folder}\n")
+    return binary if binary.exists() else None
 
 
 def run(test, build, timeout, compile_only=False, coverage=False):
@@ -85,10 +110,15 @@ def run(test, build, timeout, compile_only=False, coverage=False):
     command = [str(SIM), "files.f", test["top"], test["seed"], *test["plusargs"]]
     if compile_only:
         command.insert(1, "--compile-only")
-    if coverage:
-        command = ["bash", "-c", VERILATOR.format(top=test["top"], seed=test["seed"],
-                                                  plusargs=" ".join(map(shlex.quote, test["plusargs"])))]
     with open(log, "w") as output:
+        if coverage:
+            binary = shared_build(build, test["top"], words, output)
+            if binary is None:
+                output.write("coverage build failed\n")
+                return "FAIL", "coverage build failed", time.monotonic() - start
+            output.flush()
+            command = ["bash", "-c", VERILATOR_RUN.format(binary=binary, seed=test["seed"],
+                                                          plusargs=" ".join(map(shlex.quote, test["plusargs"])))]
         try:
             code = subprocess.run(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
                                   stdin=subprocess.DEVNULL, timeout=timeout).returncode

@@ -70,8 +70,14 @@ package bhr_pkg;
   localparam int unsigned XbarIdW = 8;
   localparam int unsigned AmoMaxBytes = 8;
 
-  // Ring flow control
+  // Ring flow control. Four credits let a home agent send MEMWAIT and replies for several
+  // misses of one requester at once, which shortens the hot lines' hand-offs under a burst of
+  // misses. The formal build keeps two, so its state stays small.
+`ifdef BHR_CFG_FORMAL
   localparam int unsigned CreditsPerSource = 2;
+`else
+  localparam int unsigned CreditsPerSource = 4;
+`endif
   localparam int unsigned EjectEntries = NumSlices * CreditsPerSource;
   localparam int unsigned CreditCntW = $clog2(CreditsPerSource + 1);
 

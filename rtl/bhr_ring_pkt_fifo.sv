@@ -24,7 +24,6 @@ module bhr_ring_pkt_fifo
   output logic         [CountW-1:0] count_o
 );
 
-  rsp_hdr_t                  hdr_q      [Depth];
   logic         [  PtrW-1:0] read_q;
   logic         [  PtrW-1:0] read_d;
   logic         [  PtrW-1:0] write_q;
@@ -35,6 +34,7 @@ module bhr_ring_pkt_fifo
   logic                      loaded_d;
   logic                      head_ready;
   sector_data_t              half_rdata [    2];
+  rsp_hdr_t                  hdr_rdata;
 
   function automatic logic [PtrW-1:0] advance(logic [PtrW-1:0] pointer);
     return (int'(pointer) == Depth - 1) ? '0 : pointer + 1'b1;
@@ -65,12 +65,19 @@ module bhr_ring_pkt_fifo
     end
   end
 
-  // Store headers in registers
-  always_ff @(posedge clk_i) begin
-    if (hdr_we_i) begin
-      hdr_q[write_q] <= hdr_i;
-    end
-  end
+  // Store headers in their own RAM, written with the head flit
+  bhr_ram_1r1w #(
+    .Depth(Depth),
+    .Width($bits(rsp_hdr_t))
+  ) u_hdr_ram (
+    .clk_i  (clk_i),
+    .re_i   (head_ready),
+    .raddr_i(read_d),
+    .rdata_o(hdr_rdata),
+    .we_i   (hdr_we_i),
+    .waddr_i(write_q),
+    .wdata_i(hdr_i)
+  );
 
   // Store each half line in its own RAM
   for (genvar half = 0; half < 2; half++) begin : g_half
@@ -89,7 +96,7 @@ module bhr_ring_pkt_fifo
   end
 
   assign valid_o = loaded_q;
-  assign pkt_o.hdr = hdr_q[read_q];
+  assign pkt_o.hdr = hdr_rdata;
   assign pkt_o.data = {half_rdata[1], half_rdata[0]};
   assign count_o = count_q;
 

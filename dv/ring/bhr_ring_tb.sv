@@ -66,6 +66,7 @@ module bhr_ring_tb;
   int unsigned         rsp_sent;
   int unsigned         rsp_delivered;
   int unsigned         late_deliveries;
+  int unsigned         pairs_exhausted;
   int unsigned         next_uid;
 
   initial begin
@@ -291,6 +292,7 @@ module bhr_ring_tb;
   // Independent count of reserved credits per source, destination and agent
   function automatic void credit_taken(int unsigned src, int unsigned dest, agent_e agent);
     outstanding[(src*N+dest)*2+agent]++;
+    if (outstanding[(src*N+dest)*2+agent] == int'(CreditsPerSource)) pairs_exhausted++;
     if (outstanding[(src*N+dest)*2+agent] > int'(CreditsPerSource)) begin
       fail($sformatf(
            "slice %0d: more than %0d credits in use toward slice %0d agent %0d",
@@ -874,6 +876,7 @@ module bhr_ring_tb;
     rsp_sent = 0;
     rsp_delivered = 0;
     late_deliveries = 0;
+    pairs_exhausted = 0;
     starve_max_wait = 0;
     starve_count = 0;
     rsp_max_wait = 0;
@@ -990,11 +993,14 @@ module bhr_ring_tb;
     $display("cycle %0d: drained, %0d requests, %0d persistent, %0d responses delivered", now,
              req_delivered, pers_delivered, rsp_delivered);
     $display("late deliveries (went round): %0d", late_deliveries);
+    $display("times a source had all %0d credits toward one agent in use: %0d", CreditsPerSource,
+             pairs_exhausted);
 
     // Per-test checks
     if ((req_sent == 0) || (rsp_sent == 0)) fail("no traffic was generated");
     if ((test_name != "starve") && (pers_sent == 0)) fail("no persistent traffic was generated");
     if ((test_name == "full") && (late_deliveries == 0)) fail("no flit went round");
+    if ((test_name == "full") && (pairs_exhausted == 0)) fail("no source ran out of credits");
     if (test_name == "starve") begin
       $display("slice 0: %0d persistent messages, worst injection wait %0d cycles (bound %0d)",
                starve_count, starve_max_wait, WaitBound + (N - 1) + ring_latency());

@@ -147,8 +147,11 @@ Tests
        parked requests.
    * - ``sys_axi_errors``
      - A read error on a take (error response, ``ERR_INFO``, ``ERR_ADDR``, interrupt), a read
-       error on a line with a buffered store followed by a device release (it completes with
-       ``error``), and write errors on write-backs.
+       error on a line with a buffered chiplet store followed by a device release (it completes
+       with ``error``), and write errors on write-backs.
+   * - ``sys_axi_errors_device_store``
+     - The same with a device store to the line accepted while its read is outstanding. The
+       device store and the release must both complete with ``error``.
    * - ``sys_malformed``
      - Unknown ops, scope 3, misaligned atomics, and an atomic with ``CTRL.atomics`` clear, each
        answered with an error and no effect on the line.
@@ -187,6 +190,16 @@ Tests
    * - ``sys_far_atomic``
      - 32 atomic adds from all chiplets on a line owned by another chiplet. Every old value is
        distinct and within the sequence, and the final value is the sum.
+   * - ``sys_park_retire``
+     - A load miss on a line shared by two other chiplets, with a store and a load parked behind
+       it, so that the read need is met with one token before the store is served.
+   * - ``sys_dr6_persistent``
+     - ``sys_dr6`` with an 8-cycle timeout, so that read errors also meet persistent requests.
+   * - ``sys_two_persistent_backpressure``
+     - ``sys_two_persistent`` with 60% response backpressure, so that holds end with targets
+       left while other persistent requests wait.
+   * - ``sys_ce1`` to ``sys_ce4``
+     - The counterexamples of the protocol models, below.
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
@@ -246,6 +259,53 @@ Design review cases
    * - R2-5, R2-6
      - ``sys_hammer``, ``sys_hot_line``
      - Measured worst latency.
+
+Protocol model counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The token protocol specification lists the counterexamples that the message and pipeline models
+found. Each is driven from the ports. The exact interleaving of the model cannot be forced from
+outside, so each test repeats the stimulus with a different delay in every round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Case
+     - Test
+     - Stimulus and check
+   * - CE-1
+     - ``sys_ce1``
+     - Two chiplets miss on a cold line with an 8-cycle timeout, then both evict it by filling its
+       set, and a third chiplet loads it. The ring check fails if an owner token reaches a cache
+       without data, and the model checks every load.
+   * - CE-2
+     - ``sys_ce2``
+     - A device store to byte 0 misses, a load and then a chiplet store to byte 0 follow at a
+       varying distance. The load must return the first store's byte and a later load the
+       second's.
+   * - CE-3
+     - ``sys_ce3``
+     - Six lines with six read errors each, missed on four times each from one slice under 90%
+       response backpressure. Every request must be answered.
+   * - CE-4
+     - ``sys_ce4``
+     - Memory holds all tokens but one, another chiplet evicts that token while a third misses,
+       and a fourth then writes at device scope and must complete. A load then returns its data.
+   * - CE-5
+     - ``sys_dr1``
+     - As DR-1.
+   * - Read error on a take
+     - ``sys_dr6``, ``sys_dr6_persistent``, ``sys_axi_errors_device_store``
+     - Transient and persistent takes that fail, and a buffered chiplet store, a device store
+       and a release on a line whose read fails (the device store and the release get
+       ``error``).
+   * - Store parked, read met with one token
+     - ``sys_park_retire``
+     - As above.
+   * - Backpressure during a hold
+     - ``sys_two_persistent_backpressure``
+     - As above.
 
 Measured targets
 ~~~~~~~~~~~~~~~~
@@ -380,6 +440,10 @@ passed on the RTL when this list was written.
    * - ``sys_measure_remote``
      - An opposite-chiplet remote read takes 57 to 58 cycles against the target of 48. The
        neighbour-chiplet read takes 39 to 40.
+   * - ``sys_axi_errors_device_store``
+     - A device store accepted while the failing read of its line is outstanding is answered
+       without ``error`` and performed by a later read, where the interface specification says
+       that a read error reaches every request waiting for the line.
    * - ``sys_hammer``, ``sys_hot_line``, ``sys_hammer_backpressure``
      - Requests exceed 2,000 cycles, mostly the background misses. No memory controller saw more
        than two reads in flight, so misses to one home are served about one per memory latency

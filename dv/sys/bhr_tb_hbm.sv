@@ -147,6 +147,7 @@ module bhr_tb_hbm
         rd_err_left[line]--;
       end
       stat_read_errors++;
+      $display("[%0d] hbm%0d: read of line %h answered with SLVERR", tb_cycle, Chiplet, line);
       bhr_model_taint_line(longint'(line));
       line_tainted[line] = 1'b1;
       rd.resp = AXI_RESP_SLVERR;

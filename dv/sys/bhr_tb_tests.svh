@@ -356,7 +356,18 @@
              line_c);
     t = issue(1, 0, OP_STORE, SCOPE_CHIPLET, line_addr(line_c, 0), '1, random_data());
     wait_txn(t);
-    do_release(1, SCOPE_DEVICE, t);
+    if ($test$plusargs("device_store")) begin
+      bhr_tb_txn device_store;
+      device_store = issue(1, 0, OP_STORE, SCOPE_DEVICE, line_addr(line_c, 1), '1, random_data());
+      do_release(1, SCOPE_DEVICE, t);
+      wait_txn(device_store);
+      $display("[%0d] device store accepted at %0d, answered at %0d with error %0d; release answered at %0d with error %0d",
+               tb_cycle, device_store.t_accept[1], device_store.t_response[1], device_store.error,
+               t.t_done, t.error);
+      if (!device_store.error) tb_fail("device store on a line whose read failed got error=0");
+    end else begin
+      do_release(1, SCOPE_DEVICE, t);
+    end
     if (!t.error) tb_fail("device release after a lost buffered store got error=0");
     check_irq(3, 4'b1000, "a lost buffered store");
 
@@ -801,6 +812,7 @@
   task automatic test_dr6();
     line_t line;
     bhr_tb_txn list[$];
+    if ($test$plusargs("short_timeouts")) short_timeouts();
     line = find_line(7, -1, 64'hf5000);
     rd_err_left[line] = 3;
     for (int c = 0; c < NumChiplets; c++) begin
@@ -976,6 +988,143 @@
     end
   endtask
 
+
+  //--------------------------------------------------------------------------
+  // Counterexamples of the protocol models
+
+  // CE-1: two chiplets miss on a cold line with short timeouts, then both evict it clean
+  task automatic test_ce1();
+    line_t line;
+    line_t fill[$];
+    bhr_tb_txn list[$];
+    short_timeouts();
+    line = 64'h110000;
+    for (int round = 0; round < 6; round++) begin
+      line = find_line(2 * (round % 4), -1, line + 1);
+      fill.delete();
+      fill.push_back(find_line_in_set(0, int'(set_index(line)), line + 1));
+      while (fill.size() < Ways + 2) fill.push_back(find_line_in_set(0, int'(set_index(line)), fill[$] + 1));
+      list.push_back(issue(round % 4, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0));
+      list.push_back(issue((round + 1) % 4, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 1), '0, '0));
+      idle(round * 20);
+      foreach (fill[i]) begin
+        list.push_back(issue(round % 4, 1, OP_LOAD, SCOPE_CHIPLET, line_addr(fill[i], 0), '0, '0));
+        list.push_back(issue((round + 1) % 4, 1, OP_LOAD, SCOPE_CHIPLET, line_addr(fill[i], 1), '0, '0));
+      end
+      list.push_back(issue((round + 2) % 4, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0));
+      wait_all(list);
+      list.delete();
+    end
+    expect_checks(6 * (2 * Ways + 7));
+  endtask
+
+  // CE-2: device store misses, a load joins, a chiplet store to the same byte parks behind it
+  task automatic test_ce2();
+    line_t line;
+    bhr_tb_txn first;
+    bhr_tb_txn load;
+    bhr_tb_txn second;
+    sector_data_t got;
+    line = 64'h120000;
+    for (int round = 0; round < 12; round++) begin
+      line = find_line(round % NumSlices, -1, line + 1);
+      first = issue(round % 4, 0, OP_STORE, SCOPE_DEVICE, line_addr(line, 0), sector_mask_t'(1), random_data());
+      idle(round * 15);
+      load = issue(round % 4, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 0), '0, '0);
+      second = issue(round % 4, 0, OP_STORE, SCOPE_CHIPLET, line_addr(line, 0), sector_mask_t'(1), random_data());
+      wait_txn(first);
+      wait_txn(load);
+      wait_txn(second);
+      if (load.rdata[7:0] != first.req.data[7:0]) begin
+        tb_fail($sformatf("round %0d: load returned byte %h, the store before it wrote %h (the later store wrote %h)",
+                          round, load.rdata[7:0], first.req.data[7:0], second.req.data[7:0]));
+      end
+      do_load(round % 4, line_addr(line, 0), SCOPE_CHIPLET, got);
+      if (got[7:0] != second.req.data[7:0]) tb_fail($sformatf("round %0d: the parked store was lost", round));
+    end
+    expect_checks(24);
+  endtask
+
+  // CE-3: repeated read errors on lines one slice misses on, with its responses held back
+  task automatic test_ce3();
+    line_t line;
+    bhr_tb_txn list[$];
+    line = 64'h130000;
+    rsp_stall = 90;
+    for (int i = 0; i < 6; i++) begin
+      line = find_line(2 * (i % 4), -1, line + 1);
+      rd_err_left[line] = 6;
+      for (int k = 0; k < 4; k++) begin
+        list.push_back(issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, k % 2), '0, '0));
+      end
+    end
+    wait_all(list);
+    rsp_stall = 0;
+    if (stat_read_errors == 0) tb_fail("no read error was injected");
+  endtask
+
+  // CE-4: a token return races a take, then a writer needs every token
+  task automatic test_ce4();
+    line_t line;
+    line_t fill[$];
+    bhr_tb_txn list[$];
+    bhr_tb_txn writer;
+    sector_data_t got;
+    line = 64'h140000;
+    for (int round = 0; round < 6; round++) begin
+      line = find_line(0, -1, line + 1);
+      fill.delete();
+      fill.push_back(find_line_in_set(0, int'(set_index(line)), line + 1));
+      while (fill.size() < Ways + 2) fill.push_back(find_line_in_set(0, int'(set_index(line)), fill[$] + 1));
+
+      // Chiplet 0 takes every token, chiplet 2 gets one of them
+      do_load(0, line_addr(line, 0), SCOPE_CHIPLET, got);
+      do_load(2, line_addr(line, 0), SCOPE_CHIPLET, got);
+
+      // Chiplet 0 evicts, returning the rest to memory
+      foreach (fill[i]) list.push_back(issue(0, 1, OP_LOAD, SCOPE_CHIPLET, line_addr(fill[i], 0), '0, '0));
+      wait_all(list);
+      list.delete();
+
+      // Chiplet 1 misses while chiplet 2 evicts its token
+      list.push_back(issue(1, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 1), '0, '0));
+      idle(round * 30);
+      foreach (fill[i]) list.push_back(issue(2, 1, OP_LOAD, SCOPE_CHIPLET, line_addr(fill[i], 1), '0, '0));
+      wait_all(list);
+      list.delete();
+
+      // Chiplet 3 writes and must collect every token
+      writer = issue(3, 0, OP_STORE, SCOPE_DEVICE, line_addr(line, 0), '1, random_data());
+      wait_txn(writer);
+      do_load(1, line_addr(line, 0), SCOPE_CHIPLET, got);
+      if (got != writer.req.data) tb_fail($sformatf("round %0d: load after the device store read stale data", round));
+    end
+    expect_checks(6 * (2 * Ways + 8));
+  endtask
+
+  // A store parks behind a read miss that is met with one token, and the MSHR retires
+  task automatic test_park_retire();
+    line_t line;
+    bhr_tb_txn list[$];
+    bhr_tb_txn store;
+    sector_data_t got;
+    line = 64'h150000;
+    for (int round = 0; round < 8; round++) begin
+      line = find_line(round % NumSlices, -1, line + 1);
+      do_load(1, line_addr(line, 0), SCOPE_CHIPLET, got);
+      do_load(2, line_addr(line, 0), SCOPE_CHIPLET, got);
+      list.push_back(issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 1), '0, '0));
+      store = issue(0, 0, OP_STORE, (round % 2) ? SCOPE_DEVICE : SCOPE_CHIPLET, line_addr(line, 1), '1,
+                    random_data());
+      list.push_back(store);
+      list.push_back(issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, 1), '0, '0));
+      wait_all(list);
+      list.delete();
+      if (store.error) tb_fail("parked store got error=1");
+    end
+    expect_checks(32);
+  endtask
+
   //--------------------------------------------------------------------------
   // Registers
 
@@ -1081,6 +1230,11 @@
       "release_persistent": test_release_persistent();
       "far_atomic": test_far_atomic();
       "registers": test_registers();
+      "ce1": test_ce1();
+      "ce2": test_ce2();
+      "ce3": test_ce3();
+      "ce4": test_ce4();
+      "park_retire": test_park_retire();
       default: begin
         tb_fail($sformatf("unknown test %s", test_name));
         done = 1'b0;

@@ -30,13 +30,15 @@ System testbench
        chiplet and completes when both have answered. Ids are drawn from a free pool per port.
        Response backpressure is random, with the percentage set by ``+rsp_stall=N``.
    * - HBM models
-     - One AXI4 slave per chiplet with one port per slice. Reads and writes are performed in the
-       order they complete at the controller: a read when its address is accepted, a write when
-       its last data beat arrives. Responses follow 150 cycles later, with many transactions in
+     - One AXI4 slave per chiplet with one port per slice. Both ports share one memory image and
+       are served in a fixed order within a cycle, and a transaction keeps its port and id.
+       Reads and writes are performed in the order they complete at the controller: a read when
+       its address is accepted, a write when its last data beat arrives. Responses follow 150 cycles later, with many transactions in
        flight. AR, AW and W ready and B valid are held low at random (``+axi_stall=N``), and
        chosen reads or writes return SLVERR. The controller implements the memory contract of the
        interface specification: metadata starts at all T tokens with the owner, a read takes the
-       tokens, a failed read leaves them, and a write adds them even when it fails.
+       tokens, a failed read leaves them, and a write adds them even when it fails. A failed write leaves
+       the data unchanged, and its line is then left out of the model's checks.
    * - Memory-ready
      - Each controller raises its own ready a set number of cycles after reset. Every slice gets
        the AND of the four, gated by reset.

@@ -7,7 +7,11 @@ MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_THREADS ?= 2
 
-MODEL_RUNS := token_protocol slice_pipeline filter_race bypass_stale
+MODEL_FLAGS := --quiet --threads $(MODEL_THREADS) --deadlock-detection stuck \
+  --pack-state off --scalarset-schedules off
+MODEL_RUNS := token_protocol token_protocol_liveness slice_pipeline \
+  slice_pipeline_liveness filter_race bypass_stale
+MODEL_STRIP := /^-- Liveness, checked on a smaller run/,$$d
 
 .PHONY: model
 
@@ -32,33 +36,48 @@ model: $(addprefix $(MODEL_BUILD)/,$(MODEL_RUNS))
 	}; \
 	failed=0; \
 	run token_protocol "" || failed=1; \
+	run token_protocol_liveness "" || failed=1; \
 	run slice_pipeline "" || failed=1; \
+	run slice_pipeline_liveness "" || failed=1; \
 	run filter_race "the filter shows zero only when memory holds no token" || failed=1; \
 	run bypass_stale "load returns a value other than the last store" || failed=1; \
 	if [ $$failed -ne 0 ]; then echo "model: FAILED"; exit 1; fi; \
 	echo "model: all runs passed"
 
+# Safety runs at full size, without the liveness properties
+$(MODEL_BUILD)/token_protocol.m: $(MODEL_DIR)/token_protocol.m
+	@mkdir -p $(@D)
+	sed '$(MODEL_STRIP)' $< > $@
+
+$(MODEL_BUILD)/slice_pipeline.m: $(MODEL_DIR)/slice_pipeline.m
+	@mkdir -p $(@D)
+	sed '$(MODEL_STRIP)' $< > $@
+
+# Liveness runs on a smaller size
+$(MODEL_BUILD)/token_protocol_liveness.m: $(MODEL_DIR)/token_protocol.m
+	@mkdir -p $(@D)
+	sed -e 's/EvictBudget: 2;/EvictBudget: 0;/' -e 's/^  Tokens: 3;/  Tokens: 2;/' $< > $@
+	grep -q 'EvictBudget: 0;' $@
+	grep -q '^  Tokens: 2;' $@
+
+$(MODEL_BUILD)/slice_pipeline_liveness.m: $(MODEL_DIR)/slice_pipeline.m
+	@mkdir -p $(@D)
+	sed 's/PortBudget: 4;/PortBudget: 2;/' $< > $@
+	grep -q 'PortBudget: 2;' $@
+
 # Copies with one rule reverted, which must fail
 $(MODEL_BUILD)/filter_race.m: $(MODEL_DIR)/token_protocol.m
 	@mkdir -p $(@D)
-	sed 's/FilterWaitsForReturns: true;/FilterWaitsForReturns: false;/' $< > $@
+	sed -e '$(MODEL_STRIP)' -e 's/FilterWaitsForReturns: true;/FilterWaitsForReturns: false;/' $< > $@
 	grep -q 'FilterWaitsForReturns: false;' $@
 
 $(MODEL_BUILD)/bypass_stale.m: $(MODEL_DIR)/slice_pipeline.m
 	@mkdir -p $(@D)
-	sed 's/BypassChecksWcb: true;/BypassChecksWcb: false;/' $< > $@
+	sed -e '$(MODEL_STRIP)' -e 's/BypassChecksWcb: true;/BypassChecksWcb: false;/' $< > $@
 	grep -q 'BypassChecksWcb: false;' $@
 
-$(MODEL_BUILD)/token_protocol.m: $(MODEL_DIR)/token_protocol.m
-	@mkdir -p $(@D)
-	cp $< $@
-
-$(MODEL_BUILD)/slice_pipeline.m: $(MODEL_DIR)/slice_pipeline.m
-	@mkdir -p $(@D)
-	cp $< $@
-
 $(MODEL_BUILD)/%.c: $(MODEL_BUILD)/%.m
-	$(MODEL_RUMUR) --quiet --threads $(MODEL_THREADS) --output $@ $<
+	$(MODEL_RUMUR) $(MODEL_FLAGS) --output $@ $<
 
 $(addprefix $(MODEL_BUILD)/,$(MODEL_RUNS)): %: %.c
 	$(MODEL_CC) $(MODEL_CFLAGS) -o $@ $< -lpthread

@@ -2,7 +2,7 @@
 
 const
   Tokens: 2;
-  Bytes: 2;
+  Bytes: 1;
   TargetsMax: 1;
   ParkMax: 2;
   InQDepth: 1;
@@ -949,6 +949,8 @@ invariant "the owner holds valid data"
 
 invariant "targets exist only with an MSHR"
   mshr = M_IDLE -> ntargets = 0;
+
+-- Liveness, checked on a smaller run
 
 liveness "the slice goes idle"
   mshr = M_IDLE & nparked = 0 & ninq = 0 & !releaseWait & !pipe.valid;

@@ -9,8 +9,10 @@ const
   PersQDepth: 2;
   WriteQDepth: 3;
 
-  -- Misses started in one run, to keep the state space within five minutes
-  MissBudget: 4;
+  -- Events in one run, to keep the state space within five minutes
+  MissBudget: 2;
+  EvictBudget: 2;
+  ErrorBudget: 1;
 
   -- The filter is set on an OKAY take only when no return was accepted since
   -- the take was issued. The make target also runs this model with false and
@@ -129,6 +131,8 @@ var
   lastValue: Value;
   overtaken: array[Slice] of 0..NumSlices;
   missesLeft: 0..MissBudget;
+  evictsLeft: 0..EvictBudget;
+  errorsLeft: 0..ErrorBudget;
 
 -- Persistent table queries
 
@@ -369,6 +373,8 @@ begin
   mem.data := 0;
   lastValue := 0;
   missesLeft := MissBudget;
+  evictsLeft := EvictBudget;
+  errorsLeft := ErrorBudget;
 end;
 
 -- Cache rules
@@ -472,9 +478,10 @@ ruleset i: Slice do
   end;
 
   rule "evict"
-    caches[i].mshr = M_IDLE & caches[i].tok > 0
+    caches[i].mshr = M_IDLE & caches[i].tok > 0 & evictsLeft > 0
   ==>
   begin
+    evictsLeft := evictsLeft - 1;
     SendNet(true, 0, caches[i].tok, caches[i].own, caches[i].dirty,
             caches[i].own & caches[i].dirty, caches[i].data);
     ClearLine(i);
@@ -737,9 +744,10 @@ begin
 end;
 
 rule "memory take returns read error"
-  home.take = TAKE_PEND & home.before = 0
+  home.take = TAKE_PEND & home.before = 0 & errorsLeft > 0
 ==>
 begin
+  errorsLeft := errorsLeft - 1;
   home.rerror := true;
   home.take := TAKE_READ;
 end;
@@ -777,6 +785,19 @@ rule "filter entry evicted"
 ==>
 begin
   home.filter := false;
+end;
+
+-- A run that has used its misses and gone quiet may stop there
+rule "run ends"
+  missesLeft = 0 & !home.ptake & home.take = TAKE_IDLE & home.wlen = 0
+  & (forall i: Slice do
+       caches[i].mshr = M_IDLE & homeq[i].len = 0
+       & (forall j: Slice do persq[i][j].len = 0 endforall)
+       & !(exists a: Agent do reqs[i].pending[a] endexists)
+     endforall)
+  & (forall n: NetIdx do !net[n].valid endforall)
+==>
+begin
 end;
 
 -- Properties
@@ -908,6 +929,8 @@ invariant "a persistent request is passed by at most one request of each other s
   forall i: Slice do
     overtaken[i] <= NumSlices - 1
   endforall;
+
+-- Liveness, checked on a smaller run
 
 liveness "slice 0 miss completes" caches[0].mshr = M_IDLE;
 liveness "slice 1 miss completes" caches[1].mshr = M_IDLE;

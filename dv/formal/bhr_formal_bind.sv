@@ -3,11 +3,17 @@
 bind bhr_ring_pkt_fifo bhr_formal_fifo_acct #(
   .Depth(Depth)
 ) u_formal_acct (
-  .hdr_i   (hdr_q),
-  .read_i  (read_q),
-  .count_i (count_q),
-  .tokens_o(),
-  .owners_o()
+  .clk_i    (clk_i),
+  .hdr_we_i (hdr_we_i),
+  .hdr_i    (hdr_i),
+  .write_i  (write_q),
+  .read_i   (read_q),
+  .count_i  (count_q),
+  .valid_i  (valid_o),
+  .head_i   (pkt_o.hdr),
+  .read_ok_o(),
+  .tokens_o (),
+  .owners_o ()
 );
 
 bind bhr_tag_array bhr_formal_tag_acct u_formal_acct (

@@ -45,8 +45,8 @@ module bhr_formal_props
   harness_mem_tracked: assert property (@(posedge clk_i) !check_en_i || (mem_untracked_i == '0));
 
 `ifdef BHR_CHECK_TOKENS
-  // The copy of the tag arrays that the counts use is what the arrays return
-  tag_reads_match: assert property (@(posedge clk_i) !check_en_i || (tag_read_ok_i == '1));
+  // The copies that the counts use match what the tag arrays and response queues return
+  copies_match: assert property (@(posedge clk_i) !check_en_i || (tag_read_ok_i == '1));
   tokens_conserved_line0: assert property (@(posedge clk_i)
       !check_en_i || (tokens_total_i[0] == sum_t'(Tokens)));
   tokens_conserved_line1: assert property (@(posedge clk_i)

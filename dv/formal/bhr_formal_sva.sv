@@ -56,11 +56,11 @@ module bhr_formal_sva
   end
 
   for (genvar s = 0; s < NumSlices; s++) begin : g_slice
-    // The copy of the tag array that the counts use is what the array returns
-    tag_reads_match: assert property (@(posedge clk_i) disable iff (!check_en_i) tag_read_ok_i[s])
+    // The copies that the counts use match what the tag array and response queues return
+    copies_match: assert property (@(posedge clk_i) disable iff (!check_en_i) tag_read_ok_i[s])
     else begin
       failures++;
-      $error("slice %0d tag array read differs from the entries written", s);
+      $error("slice %0d tag array or response queue returns other than was written", s);
     end
 
     // Writes to the data array with every token

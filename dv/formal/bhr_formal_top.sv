@@ -403,7 +403,16 @@ module bhr_formal_top
             && (line_from(written.tag, '0) == u_dut.u_pipe.u_formal_acct.write_line_o));
 
     assign data_write[s] = u_dut.u_pipe.u_formal_acct.write_valid_o;
-    assign tag_read_ok[s] = u_dut.u_pipe.u_tags.u_formal_acct.read_ok_o;
+    assign tag_read_ok[s] = u_dut.u_pipe.u_tags.u_formal_acct.read_ok_o
+        && u_dut.u_ring_stop.u_reply_queue.u_fifo.u_formal_acct.read_ok_o
+        && u_dut.u_ring_stop.u_home_queue.u_fifo.u_formal_acct.read_ok_o
+        && u_dut.u_ring_stop.u_evict_queue.u_fifo.u_formal_acct.read_ok_o
+        && u_dut.u_ring_stop.u_eject_cache.g_ring[0].u_queue.u_formal_acct.read_ok_o
+        && u_dut.u_ring_stop.u_eject_cache.g_ring[1].u_queue.u_formal_acct.read_ok_o
+        && u_dut.u_ring_stop.u_eject_cache.u_local_queue.u_formal_acct.read_ok_o
+        && u_dut.u_ring_stop.u_eject_home.g_ring[0].u_queue.u_formal_acct.read_ok_o
+        && u_dut.u_ring_stop.u_eject_home.g_ring[1].u_queue.u_formal_acct.read_ok_o
+        && u_dut.u_ring_stop.u_eject_home.u_local_queue.u_formal_acct.read_ok_o;
     assign pers_active[s] = u_dut.u_ptable.u_formal_acct.active_o;
     assign pers_sending[s] = u_dut.u_ptable.u_formal_acct.sending_o;
     assign pers_state[s] = u_dut.u_ptable.u_formal_acct.state_o;

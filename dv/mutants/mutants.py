@@ -35,6 +35,26 @@ OPERATORS = [
     ("ge to gt", r" >= ", " > "),
     ("lt to le", r" < ", " <= "),
 ]
+# Test that runs each unit, by file name prefix, longest first
+UNIT_TESTS = [
+    ("ring", "ring_random_1"),
+    ("home", "home_random_1"),
+    ("amo_alu", "amo_alu_random"),
+    ("frontend", "fe_random"),
+    ("fe_", "fe_random"),
+    ("wcb", "fe_wcb"),
+    ("regs", "fe_regs"),
+    ("pipe", "pipe_random_1"),
+    ("tag_array", "pipe_random_1"),
+    ("data_array", "pipe_random_1"),
+    ("plru", "pipe_random_1"),
+    ("victim", "pipe_random_1"),
+    ("mshr", "mshr_random"),
+    ("lfsr", "mshr_random"),
+    ("ptable", "ptable_random"),
+    ("snoop", "snoop_filter"),
+    ("predictor", "predictor_train"),
+]
 CONTROL = re.compile(r"\b(if|case)\b|&&|\|\||==|!=|state|valid|ready")
 SKIP = re.compile(r"^\s*(//|`|input|output|logic|localparam|parameter|typedef|module|import|function|for\b)"
                   r"|rst_ni|\$")
@@ -112,7 +132,7 @@ def draw(args):
         options = faults(text)
         name, pattern, repl = options[next_id % len(options)]
         unit = Path(file).stem.removeprefix("bhr_")
-        test = next((t for t in tests if unit in t), args.test)
+        test = next((t for prefix, t in UNIT_TESTS if unit.startswith(prefix) and t in tests), args.test)
         rows.append(dict(id=str(next_id), file=file, line=number, old=text.strip(),
                          new=re.sub(pattern, repl, text, count=1).strip(), test=test, status="drawn"))
         print(f"{next_id:3d} {where} {name} -> {test}")
@@ -191,7 +211,7 @@ def main():
     drawing = commands.add_parser("draw")
     drawing.add_argument("--count", type=int, default=30)
     drawing.add_argument("--add", action="store_true", help="add rows to an existing table")
-    drawing.add_argument("--test", default="top", help="test for units that have no test of their own")
+    drawing.add_argument("--test", default="sys_random_s1", help="test for units that have no test of their own")
     running = commands.add_parser("run")
     running.add_argument("--build", default=str(ROOT / "build" / "mutants"))
     running.add_argument("--jobs", type=int, default=4)

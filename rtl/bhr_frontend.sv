@@ -164,6 +164,8 @@ module bhr_frontend
   logic [QueuePtrW:0] queue_cnt_q;
   logic queue_push;
   logic queue_pop;
+  logic queue_skip;
+  logic skip_take;
   line_t queue_line;
   logic [SlotCntW-1:0] line_parked;
   logic [SlotCntW-1:0] park_free;
@@ -198,7 +200,9 @@ module bhr_frontend
   logic [RspPtrW-1:0] rsp_tail_q;
   logic [RspCntW-1:0] rsp_cnt_q;
   logic [RspCntW-1:0] rsv_cnt_q;
+  logic rsp_push;
   logic rsp_pop;
+  logic rsp_direct;
 
   // Response arbitration and output register
   logic [NumRspSrc-1:0] arb_req;
@@ -302,13 +306,13 @@ module bhr_frontend
           in_pop = rel_ready;
         end
       end else begin
-        queue_push = queue_room;
+        queue_push = queue_room && !skip_take;
         in_pop = queue_room;
       end
     end
   end
 
-  assign store_valid = queue_push && is_store;
+  assign store_valid = (queue_push || skip_take) && is_store;
 
   // Only the atomics enable is read here
   logic unused_cfg;
@@ -366,15 +370,26 @@ module bhr_frontend
     end
   end
 
+  // A request skips the empty queue and is offered to P0 from the input register
+  assign queue_skip = (queue_cnt_q == '0) && head_valid && to_pipe;
+  assign skip_take  = queue_skip && xreq_valid_o && xreq_ready_i;
+
   // Admit a request only while its line and the replay queue have room for it
-  assign xreq_o = queue_q[queue_head_q];
+  always_comb begin
+    xreq_o = queue_q[queue_head_q];
+    if (queue_skip) begin
+      xreq_o.req   = head;
+      xreq_o.epoch = epoch;
+    end
+  end
+
   assign queue_line = addr_line(xreq_o.req.addr);
   assign line_pending = line_parked + SlotCntW'(p1_valid_q && (p1_line_q == queue_line)) +
       SlotCntW'(p2_valid_q && (p2_line_q == queue_line));
   assign may_park = SlotCntW'(p1_valid_q) + SlotCntW'(p2_valid_q) + 1'b1;
   assign admit = (int'(line_pending) < int'(ParkLineMax)) && (park_free >= may_park);
-  assign xreq_valid_o = (queue_cnt_q != '0) && admit;
-  assign queue_pop = xreq_valid_o && xreq_ready_i;
+  assign xreq_valid_o = ((queue_cnt_q != '0) || queue_skip) && admit;
+  assign queue_pop = xreq_valid_o && xreq_ready_i && !queue_skip;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -383,7 +398,7 @@ module bhr_frontend
       p2_valid_q <= 1'b0;
       p2_line_q  <= '0;
     end else begin
-      p1_valid_q <= queue_pop;
+      p1_valid_q <= queue_pop || skip_take;
       p1_line_q  <= queue_line;
       p2_valid_q <= p1_valid_q;
       p2_line_q  <= p1_line_q;
@@ -472,7 +487,10 @@ module bhr_frontend
 
   // Pipeline responses fill the slots reserved at P0
   assign rslot_avail_o = (int'(rsp_cnt_q) + int'(rsv_cnt_q) < int'(RspSlots));
-  assign rsp_pop = arb_gnt[RSP_PIPE];
+  // A response that finds the slots empty may go straight to the output register
+  assign rsp_direct = (rsp_cnt_q == '0);
+  assign rsp_pop = arb_gnt[RSP_PIPE] && !rsp_direct;
+  assign rsp_push = prsp_valid_i && !(rsp_direct && arb_gnt[RSP_PIPE]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -481,20 +499,20 @@ module bhr_frontend
       rsp_cnt_q  <= '0;
       rsv_cnt_q  <= '0;
     end else begin
-      if (prsp_valid_i) begin
+      if (rsp_push) begin
         rsp_tail_q <= rsp_tail_q + 1'b1;
       end
       if (rsp_pop) begin
         rsp_head_q <= rsp_head_q + 1'b1;
       end
-      rsp_cnt_q <= rsp_cnt_q + RspCntW'(prsp_valid_i) - RspCntW'(rsp_pop);
+      rsp_cnt_q <= rsp_cnt_q + RspCntW'(rsp_push) - RspCntW'(rsp_pop);
       rsv_cnt_q <= rsv_cnt_q + RspCntW'(rslot_rsv_i) - RspCntW'(prsp_valid_i) -
           RspCntW'(rslot_cancel_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (prsp_valid_i) begin
+    if (rsp_push) begin
       rsp_q[rsp_tail_q] <= prsp_i;
     end
   end
@@ -502,7 +520,7 @@ module bhr_frontend
   // Round-robin arbiter over side answers, pipeline responses and buffer acks
   assign out_load = !out_valid_q || xbar_rsp_ready_i;
   assign arb_req[RSP_SIDE] = side_cand_valid;
-  assign arb_req[RSP_PIPE] = (rsp_cnt_q != '0);
+  assign arb_req[RSP_PIPE] = !rsp_direct || prsp_valid_i;
   assign arb_req[RSP_WACK] = wack_valid_i;
 
   always_comb begin
@@ -542,7 +560,7 @@ module bhr_frontend
       out_d.op = side_cand.op;
       out_d.error = side_cand.error;
     end else if (arb_gnt[RSP_PIPE]) begin
-      out_d = rsp_q[rsp_head_q];
+      out_d = rsp_direct ? prsp_i : rsp_q[rsp_head_q];
     end else if (arb_gnt[RSP_WACK]) begin
       out_d = wack_i;
     end

@@ -11,6 +11,8 @@ module bhr_fe_tb;
   localparam int unsigned TbTargets = 4;
   localparam int unsigned ParkLineMax = 4;
   localparam int unsigned SideLatencyMax = 4;
+  // Input register into P0, P0 to P4, and the response register
+  localparam int unsigned PipeLatency = 6;
 
   typedef enum int {
     K_PIPE,
@@ -1119,6 +1121,29 @@ module bhr_fe_tb;
       expect_true($sformatf("side answer took %0d cycles", latency), latency <= SideLatencyMax);
       expect_true("malformed request reached the pipeline",
                   stage[1].src == SRC_NONE && stage[2].src == SRC_NONE);
+    end
+
+    // Pipeline path: an idle queue is skipped on the way in and the slots on the way out
+    $display("pipeline path: latency of a chiplet store with an idle pipeline and port");
+    pipe_ready_rate = 100;
+    for (int k = 0; k < 4; k++) begin
+      req = '0;
+      req.op = OP_STORE;
+      req.scope = SCOPE_CHIPLET;
+      req.mask = '1;
+      req.addr = {lines[k], 7'b0};
+      req.id = xbar_id_t'(20 + k);
+      @(negedge clk);
+      cycle++;
+      req_pending = 1'b1;
+      req_next = req;
+      step(1'b0);
+      accept_cycle = int'(cycle);
+      while (outstanding.exists(req.id) || req_pending) run(1, 1'b0);
+      latency = int'(cycle) - accept_cycle;
+      $display("  store %0d: answered %0d cycles after acceptance", k, latency);
+      expect_true($sformatf("pipeline path took %0d cycles, expected %0d", latency, PipeLatency),
+                  latency == PipeLatency);
     end
 
     // Disabled atomics are malformed

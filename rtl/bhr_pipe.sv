@@ -311,8 +311,8 @@ module bhr_pipe
 
   // P3 and P4
   logic p3_bypass_go;
+  sector_data_t p3_bypass_data;
   logic p4_bypass_q;
-  mshr_target_t p4_first_q;
   line_data_t p3_array;
   line_data_t p4_array_q;
   line_data_t p4_wcb_q;
@@ -331,7 +331,7 @@ module bhr_pipe
   // Fields the pipeline carries along without reading in every stage
   logic unused_fields;
   assign unused_fields = ^{cfg_i.timeout, cfg_i.backoff_mask, cfg_i.predictor_en, snp_i, p4_q,
-                           p4_act_q, p4_first_q};
+                           p4_act_q, mlkp_first_i};
 
   // ---------------------------------------------------------------------------------------------
   // P0: source choice, reservations, lookups
@@ -373,6 +373,7 @@ module bhr_pipe
       .p1_store_i     ((p1_q.src == SRC_XBAR || p1_q.replay) && (p1_q.op == OP_STORE)),
       .p1_rmw_i       (p1_q.rmw),
       .p1_bypass_i    ((p1_q.src == SRC_RSP) && p1_q.rslot),
+      .p1_rslot_i     (p1_q.rslot),
       .p2_valid_i     (p2_q.valid),
       .p2_line_i      (p2_q.line),
       .p2_rmw_i       (p2_q.valid && p2_q.rmw),
@@ -555,7 +556,6 @@ module bhr_pipe
       p2_hit_q <= '0;
       p2_pers_q <= '0;
       p4_bypass_q <= 1'b0;
-      p4_first_q <= '0;
       p5_stay_q <= 1'b0;
       p5_line_q <= '0;
     end else begin
@@ -571,7 +571,6 @@ module bhr_pipe
       p2_hit_q <= p1_hit;
       p2_pers_q <= p1_pers;
       p4_bypass_q <= p3_bypass_go;
-      p4_first_q <= mlkp_first_i;
       p5_stay_q <= p4_q.valid && p4_act_q.stay;
       p5_line_q <= p4_q.line;
     end
@@ -853,9 +852,12 @@ module bhr_pipe
   assign mmemerr_valid_o = p3_q.valid && p3_act_q.mmemerr;
   assign mmemerr_idx_o = p3_act_q.state_idx;
 
-  // The first target arrives a cycle after the view; only a load is answered from the fill
+  // The first target arrives a cycle after the view; only a load is answered from the fill,
+  // straight from the arriving line. P0 gives a ring response a response slot only when the
+  // operation ahead of it holds none, so nothing answers at P4 in the same cycle.
   assign p3_bypass_go = p3_q.valid && p3_act_q.bypass && mlkp_first_valid_i &&
                         (mlkp_first_i.op == OP_LOAD);
+  assign p3_bypass_data = p3_payload_q[mlkp_first_i.sector*SectorBits+:SectorBits];
 
   // Hold replays report at P2, the fill bypass at P3; P0 keeps them apart
   always_comb begin
@@ -888,8 +890,6 @@ module bhr_pipe
       .tgt_i          (p4_q.tgt),
       .amo_i          (p4_act_q.amo),
       .zero_i         (p4_act_q.respond_error || (p4_q.tgt.op == OP_STORE)),
-      .bypass_i       (p4_bypass_q),
-      .bypass_sector_i(p4_first_q.sector),
       .push_payload_i (p4_act_q.push_payload),
       .push_has_data_i(p4_act_q.hdr.has_data),
       .array_i        (p4_array_q),
@@ -902,14 +902,22 @@ module bhr_pipe
       .push_data_o    (p4_push_data)
   );
 
-  assign p4_respond = p4_q.valid && (p4_act_q.respond || p4_bypass_q);
+  assign p4_respond = p4_q.valid && p4_act_q.respond;
 
-  assign prsp_valid_o = p4_respond;
-  assign prsp_o.id = p4_bypass_q ? p4_first_q.id : p4_q.tgt.id;
-  assign prsp_o.op = p4_bypass_q ? OP_LOAD : p4_q.tgt.op;
-  assign prsp_o.error = p4_act_q.respond_error && !p4_bypass_q;
-  assign prsp_o.data = p4_rsp_data;
-
+  always_comb begin
+    prsp_valid_o = p4_respond;
+    prsp_o.id = p4_q.tgt.id;
+    prsp_o.op = p4_q.tgt.op;
+    prsp_o.error = p4_act_q.respond_error;
+    prsp_o.data = p4_rsp_data;
+    if (p3_bypass_go) begin
+      prsp_valid_o = 1'b1;
+      prsp_o.id = mlkp_first_i.id;
+      prsp_o.op = OP_LOAD;
+      prsp_o.error = 1'b0;
+      prsp_o.data = p3_bypass_data;
+    end
+  end
 
   assign cpush_valid_o = p4_q.valid && p4_act_q.cpush;
   assign cpush_o.hdr = p4_act_q.hdr;
@@ -921,7 +929,7 @@ module bhr_pipe
   // Return every reservation that produced nothing. Reply credits and eviction slots go back
   // at P2, where the decision is final, because every read hit holds an eviction slot. A
   // response slot waits for P4, since the fill bypass is only settled at P3.
-  assign rslot_cancel_o = p4_q.valid && p4_q.rslot && !p4_respond;
+  assign rslot_cancel_o = p4_q.valid && p4_q.rslot && !p4_respond && !p4_bypass_q;
   assign crsv_cancel_o = p2_q.valid && p2_q.crsv && !p2_act.cpush;
   assign crsv_cancel_dest_o = p2_q.peer;
   assign crsv_cancel_agent_o = AGENT_CACHE;
@@ -932,9 +940,13 @@ module bhr_pipe
 
   `BHR_ASSERT_HANDSHAKE(rsp_in_stable, rsp_valid_i, rsp_ready_o, rsp_i, clk_i, rst_ni)
   `BHR_ASSERT_HANDSHAKE(xreq_in_stable, xreq_valid_i, xreq_ready_o, xreq_i, clk_i, rst_ni)
-  `BHR_ASSERT(rslot_used_once, !prsp_valid_o || (p4_q.valid && p4_q.rslot), clk_i, rst_ni)
-  `BHR_ASSERT(rslot_settled, !(p4_q.valid && p4_q.rslot) || (prsp_valid_o ^ rslot_cancel_o), clk_i,
+  `BHR_ASSERT(rslot_used_once,
+              !prsp_valid_o || (p3_bypass_go ? p3_q.rslot : (p4_q.valid && p4_q.rslot)), clk_i,
               rst_ni)
+  `BHR_ASSERT(rslot_settled,
+              !(p4_q.valid && p4_q.rslot) || ((p4_respond || p4_bypass_q) ^ rslot_cancel_o), clk_i,
+              rst_ni)
+  `BHR_ASSERT(bypass_alone, !(p3_bypass_go && p4_respond), clk_i, rst_ni)
   `BHR_ASSERT(crsv_settled, !(p2_q.valid && p2_q.crsv) || (p2_act.cpush ^ crsv_cancel_o), clk_i,
               rst_ni)
   `BHR_ASSERT(evq_settled, !(p2_q.valid && p2_q.evq) || (p2_act.evict ^ evq_cancel_o), clk_i,

@@ -14,8 +14,6 @@ module bhr_pipe_out
     input mshr_target_t tgt_i,
     input logic         amo_i,
     input logic         zero_i,
-    input logic         bypass_i,
-    input logic         bypass_sector_i,
     input logic         push_payload_i,
     input logic         push_has_data_i,
 
@@ -115,8 +113,6 @@ module bhr_pipe_out
   always_comb begin
     if (zero_i) begin
       rsp_data_o = '0;
-    end else if (bypass_i) begin
-      rsp_data_o = payload_i[bypass_sector_i*SectorBits+:SectorBits];
     end else if (amo_i) begin
       rsp_data_o = amo_rsp;
     end else begin

@@ -970,6 +970,8 @@ task automatic handle_outputs();
         fail("fill bypass reported for no pending first target");
       end else begin
         m_served[idx][0] = 1;
+        // The fill answers its first target at P3, in the cycle it reports it
+        if (!s.prsp_valid || s.prsp.id != m_tgt[idx][0].id) fail("fill bypass not answered at P3");
         bypasses++;
         bypass_ids.push_back(int'(m_tgt[idx][0].id));
       end

@@ -436,17 +436,10 @@ passed on the RTL when this list was written.
 
    * - Test
      - Reason
-   * - ``sys_reset``, ``sys_reset_randinit``
-     - The first request waiting at a port is accepted one cycle after memory-ready rises, where
-       the interface specification allows the first cycle.
    * - ``sys_measure_remote``
-     - An opposite-chiplet remote read takes 57 to 58 cycles against the target of 48. The
-       neighbour-chiplet read takes 39 to 40.
+     - An opposite-chiplet remote read takes 53 to 54 cycles against the target of 48. The
+       neighbour-chiplet read takes 35.
    * - ``sys_axi_errors_device_store``
      - A device store accepted while the failing read of its line is outstanding is answered
        without ``error`` and performed by a later read, where the interface specification says
        that a read error reaches every request waiting for the line.
-   * - ``sys_hammer``, ``sys_hot_line``, ``sys_hammer_backpressure``
-     - Requests exceed 2,000 cycles, mostly the background misses. No memory controller saw more
-       than two reads in flight, so misses to one home are served about one per memory latency
-       (``sys_mshr_full`` shows the same, with 136 misses taking about 19,000 cycles).

@@ -112,13 +112,19 @@ def run(test, build, timeout, compile_only=False, coverage=False):
         command.insert(1, "--compile-only")
     with open(log, "w") as output:
         if coverage:
+            # The simulator's random start state becomes Verilator's random reset
+            random_start = any(w.startswith("--two-state") for w in words)
+            words = [w for w in words if not w.startswith("--two-state")]
+            if random_start:
+                words.append("--x-initial unique")
             binary = shared_build(build, test["top"], words, output)
             if binary is None:
                 output.write("coverage build failed\n")
                 return "FAIL", "coverage build failed", time.monotonic() - start
             output.flush()
+            plusargs = list(test["plusargs"]) + (["+verilator+rand+reset+2"] if random_start else [])
             command = ["bash", "-c", VERILATOR_RUN.format(binary=binary, seed=test["seed"],
-                                                          plusargs=" ".join(map(shlex.quote, test["plusargs"])))]
+                                                          plusargs=" ".join(map(shlex.quote, plusargs)))]
         try:
             code = subprocess.run(command, cwd=folder, stdout=output, stderr=subprocess.STDOUT,
                                   stdin=subprocess.DEVNULL, timeout=timeout).returncode

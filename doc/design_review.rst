@@ -25,89 +25,89 @@ First review
      - high
      - The fill bypass is used only when the buffer has no entry for the line. Otherwise the
        load is answered through P4 with forwarding.
-     - TBD
+     - ``sys_dr1``, ``pipe_dr1``
    * - DR-2
      - An atomic parks behind a read miss, the read need is met with one token, the atomic
        parks again, the MSHR retires and nothing reissues the atomic.
      - high
      - Parked requests wake on their blocking condition. When an MSHR retires with requests
        still parked on its line, the oldest is reissued.
-     - TBD
+     - ``sys_dr2``, ``pipe_dr2``, ``sys_park_retire``
    * - DR-3
      - A chiplet store to an odd-home line goes to slice 1 while the device release goes to
        slice 0 only and completes at once.
      - high
      - Crossbar rules: a line goes to the slice whose parity matches its home, and a release
        goes to both slices.
-     - TBD
+     - ``sys_dr3``, ``sys_litmus``
    * - DR-4
      - The memory-token filter shows zero while a token return is queued behind an earlier
        write, so a persistent request never collects memory's tokens.
      - high
      - The filter entry is cleared when the home accepts a return or write-back, so the take
        waits for the queued write.
-     - TBD
+     - ``home_filter_race``, ``sys_evict``, ``sys_evict_race``
    * - DR-5
      - A store parks behind a read miss on a hot line and needs a second full MSHR lifetime
        after the tokens leave.
      - high
      - A parked store or atomic raises the MSHR's need to write, and the hold drains the
        line's buffer entry last, while every token is held.
-     - TBD
+     - ``sys_dr5``, ``pipe_dr5``
    * - DR-6
      - A take returns a read error, the filter was set at issue, no message carries the error
        and the requester waits forever.
      - high
      - The filter is set only on an OKAY take. Memory's reply carries an error flag that ends
        the wait and the persistent request.
-     - TBD
+     - ``sys_dr6``, ``sys_dr6_persistent``, ``home_read_error``
    * - DR-7
      - Crossbar backpressure or a full buffer keeps a hold from finishing, and two slices
        deadlock on each other's lines.
      - high
      - The hold lasts at most 14 passes. A target that lacks a resource stays in place, and
        the MSHR starts a new attempt if permission is gone when it is served.
-     - TBD
+     - ``pipe_dr7``, ``sys_hammer_backpressure``, ``sys_wcb_full``
    * - DR-8
      - After a reset in mid-traffic, memory's metadata still shows tokens held by caches and
        stale AXI responses match new ids.
      - high
      - Memory-ready input. The controller drops outstanding transactions and resets the
        metadata before ready, and the slice accepts nothing until then.
-     - TBD
+     - ``sys_reset``, ``sys_reset_randinit``, ``home_reset``, ``ring_reset_1``
    * - DR-9
      - A sharer's eviction races an incoming persistent request, costing two HBM round trips
        in a 45-cycle hand-off.
      - medium
      - The home reserves a credit toward the winner per active entry and forwards returned
        tokens to it. Victim choice avoids lines with an active entry.
-     - TBD
+     - ``sys_evict_race``, ``home_persistent``
    * - DR-10
      - With every MSHR busy, broadcast snoops need about 21 pipeline passes a cycle across
        eight slices, which have 8, and low-priority sources have no bound.
      - high
      - Duplicate tags drop queued snoops with empty replies, hold replays rank high, and
        drains and crossbar requests get a rotating minimum share.
-     - TBD
+     - ``sys_hammer``, ``sys_hot_line`` (measured)
    * - DR-11
      - The hammer bound assumed too few contenders and left out memory waits and home
        queueing, and exceeded 2,000 cycles.
      - high
      - Routing limits a line to 4 contenders. The timer is held on a memory wait in the
        first attempt only. The recomputed budget is about 1,130 cycles.
-     - TBD
+     - ``sys_hammer``, ``sys_hot_line``, ``sys_hammer_backpressure`` (measured)
    * - DR-12
      - The opposite-chiplet read came to 49 to 51 cycles.
      - high
      - A clean miss starts its request from the lookup stage and the fill reaches the port in
        2 cycles. The budget is 47 cycles.
-     - TBD
+     - ``sys_measure_remote`` (measured, still above the target)
    * - DR-13
      - The lookup stage held the tag compare, the way select, a 64-entry CAM compare and
        select and the decision, about 3 ns in a 2.6 ns cycle.
      - medium
      - Lookup split into P1 (compare, register match vectors) and P2 (decide).
-     - TBD
+     - ``make synth`` (timing), ``mshr_cam``
 
 Second review
 -------------
@@ -128,39 +128,39 @@ Second review
      - high
      - A take that returns does not set the filter when a return or write-back for the line
        was accepted after the take was issued.
-     - TBD
+     - ``home_filter_race``
    * - R2-2
      - A device release finds the buffer empty while an accepted store is still parked behind
        a miss, and completes before the store is visible.
      - high
      - Stores carry an epoch from acceptance. A device release waits until every store of the
        earlier epoch has merged, then for the buffer entries present at that point.
-     - TBD
+     - ``sys_release_parked``, ``fe_release``
    * - R2-3
      - A memory read error leaves an acknowledged buffered store that can never drain, so
        every later device release waits forever.
      - high
      - On a read error the line's buffer entry is discarded and logged, its device stores are
        answered with an error, and waiting releases complete with an error.
-     - TBD
+     - ``sys_axi_errors``, ``sys_axi_errors_device_store`` (still failing)
    * - R2-4
      - Chiplets become ready at different times, and a persistent request sent to a slice that
        is not yet ready is lost.
      - high
      - The memory-ready input is device-wide. Ring stops and persistent tables accept
        messages from reset release.
-     - TBD
+     - ``sys_reset``, ``ring_memready_1``
    * - R2-5
      - Upstream broadcasts fill every slot past a stop, so it can never inject its persistent
        messages.
      - high
      - Slot reservation. A stop that has waited past a bound reserves a passing slot, which
        no other stop may use.
-     - TBD
+     - ``ring_starve_1``, ``ring_starve_2``
    * - R2-6
      - Alternating loads and stores on a hot line park without limit, and the ninth parked
        request is served in the third round, after the 2,000-cycle target.
      - high
      - The port accepts at most 8 waiting loads and 4 parked requests per line, and a parked
        request reissued after its MSHR retired escalates at once.
-     - TBD
+     - ``sys_hot_line``, ``sys_dr5``, ``fe_park``

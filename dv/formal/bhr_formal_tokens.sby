@@ -11,7 +11,7 @@ read_slang -D BHR_CFG_FORMAL -D BHR_NO_ASSERT -D BHR_CHECK_TOKENS -f formal.f --
 hierarchy -top bhr_formal_top
 proc
 memory_collect
-cutpoint t:$mem_v2 r:WIDTH>=256 %i
+cutpoint t:$mem_v2 r:WIDTH>=256 %i n:*u_data.* n:*.g_half* n:*_beat* %u %u %i
 opt_clean
 select -set keep t:$check %ci*
 delete @keep %n

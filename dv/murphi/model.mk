@@ -6,6 +6,7 @@ MODEL_RUMUR ?= rumur
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16
 MODEL_THREADS ?= 2
+MODEL_TIME_LIMIT ?= 300
 
 MODEL_FLAGS := --quiet --threads $(MODEL_THREADS) --deadlock-detection stuck \
   --pack-state off --scalarset-schedules off
@@ -21,8 +22,11 @@ model: $(addprefix $(MODEL_BUILD)/,$(MODEL_RUNS))
 	  echo "model: $$1"; \
 	  start=$$(date +%s); \
 	  status=0; \
-	  $(MODEL_BUILD)/$$1 > $(MODEL_BUILD)/$$1.log 2>&1 || status=$$?; \
+	  timeout $(MODEL_TIME_LIMIT) $(MODEL_BUILD)/$$1 > $(MODEL_BUILD)/$$1.log 2>&1 || status=$$?; \
 	  seconds=$$(( $$(date +%s) - start )); \
+	  if [ $$status -eq 124 ]; then \
+	    echo "model: $$1 FAILED, did not finish within $(MODEL_TIME_LIMIT) s"; return 1; \
+	  fi; \
 	  states=$$(sed -n 's/^[[:space:]]*\([0-9]*\) states, .*/\1/p' $(MODEL_BUILD)/$$1.log); \
 	  echo "model: $$1 explored $${states:-no} states in $${seconds} s"; \
 	  if [ -n "$$2" ]; then \

@@ -1,0 +1,767 @@
+Token protocol
+==============
+
+Bharuch-L2 keeps the eight slices of a device coherent by token counting.
+There is no directory. Every line has ``Tokens`` tokens (8 in every shipped
+build, 3 in the formal build), and exactly one of them is the owner token.
+Tokens move between slices and memory in response messages on the ring, and
+their count is never created or destroyed. The home slice of a line, chosen by
+``home_slice()`` in ``bhr_pkg``, acts for the memory behind its chiplet. A
+miss first broadcasts a transient request. A request that keeps failing
+becomes a persistent request, which every slice must serve, so the wait of any
+request is bounded.
+
+This document is the reference for the coherence units (MSHR file, snoop
+responder, home agent and persistent table) and for the system testbench. Two
+Murphi models check it. They are described at the end, together with the
+counterexamples they produced and the directed tests that follow from them.
+
+Tokens and permissions
+----------------------
+
+A slice can read a line while it holds at least one token and valid data. It
+can write the line only while it holds all ``Tokens`` tokens. The owner token
+always travels with valid data and with the dirty flag. The one exception is
+a clean owner token returned to the home, which needs no data because
+memory's copy is current. Memory's data is current whenever memory holds the
+owner token. Non-owner tokens travel with or without data.
+
+The tag entry (``tag_entry_t``) records what the slice holds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Meaning
+   * - ``tokens``
+     - Number of tokens held, 0 to ``Tokens``. A way with no tokens is free.
+   * - ``owner``
+     - The slice holds the owner token.
+   * - ``dirty``
+     - The data differs from memory. Only meaningful with ``owner``.
+   * - ``data_valid``
+     - The data array holds the current line. Cleared when ``tokens`` drops
+       to zero.
+
+The following hold at every instant, and both models check them:
+
+* The tokens in caches, memory metadata, messages on the ring, the home's
+  write queue and AXI reads in flight add up to ``Tokens``.
+* Exactly one owner token exists in the same places.
+* A slice that writes holds every token. A slice that reads holds a token and
+  valid data, and the data is the last value written to the line.
+* Data that travels with a token, and memory's data while memory holds the
+  owner token, is the last value written.
+
+A count above ``Tokens`` or a second owner token at any agent sets the sticky
+protocol error (``ERR_TOKEN_OVER``, ``ERR_TWO_OWNERS``).
+
+Messages
+--------
+
+Messages use three ring classes and the AXI user bits. Widths below are for
+the default build (8 slices, 41-bit line address).
+
+.. list-table:: Message classes
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Class
+     - Type
+     - Messages
+   * - Request
+     - ``ring_req_msg_t``
+     - ``REQ_GETS``, ``REQ_GETX`` (transient), ``REQ_PACT``, ``REQ_PDEACT``
+       (persistent)
+   * - Response
+     - ``rsp_hdr_t`` in ``ring_rsp_t``
+     - ``RSP_TOK``, ``RSP_MEMWAIT``, ``RSP_MEMDONE``
+   * - Credit
+     - ``ring_crd_t``
+     - One response credit returned to its source
+   * - Memory
+     - ``axi_user_t`` on RUSER and AWUSER
+     - Memory's tokens on reads and writes
+
+Request class
+~~~~~~~~~~~~~
+
+.. list-table:: ``ring_req_msg_t`` (57 bits)
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``kind``
+     - 2
+     - ``REQ_GETS`` read, ``REQ_GETX`` write, ``REQ_PACT`` persistent
+       activation, ``REQ_PDEACT`` persistent deactivation.
+   * - ``dest``
+     - 8
+     - One bit per slice still to visit. A stop clears its bit when it
+       accepts the request and leaves it set when its snoop or home queue is
+       full, so the flit goes round again. Persistent messages set every bit
+       but the sender's and are always accepted.
+   * - ``line``
+     - 41
+     - Line address. ``REQ_PDEACT`` carries the line of the entry it clears.
+   * - ``requester``
+     - 3
+     - Slice that sent the request. Persistent table entries are indexed by
+       it.
+   * - ``attempt``
+     - 2
+     - 0 for the first transient attempt, 1 and 2 for the retries. The home
+       and the snoop responder ignore it. It is kept for the predictor and
+       for debug.
+   * - ``sector``
+     - 1
+     - Half of the line wanted first. Responses with data send it first.
+
+Response class
+~~~~~~~~~~~~~~
+
+A response with data travels as two flits, the ``first_sector`` half first and
+``last`` set on the second. A response without data is one flit with ``last``
+set.
+
+.. list-table:: ``rsp_hdr_t`` (60 bits)
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``kind``
+     - 2
+     - ``RSP_TOK`` tokens and optionally data, ``RSP_MEMWAIT`` the home has
+       started a memory read for this requester, ``RSP_MEMDONE`` the read
+       finished and memory held no token.
+   * - ``dest``
+     - 3
+     - Destination slice.
+   * - ``agent``
+     - 1
+     - ``AGENT_CACHE`` or ``AGENT_HOME`` at the destination.
+   * - ``src``
+     - 3
+     - Sending slice. The credit goes back to it.
+   * - ``line``
+     - 41
+     - Line address.
+   * - ``count``
+     - 4
+     - Tokens carried, including the owner token. 0 only in an error
+       ``RSP_TOK``.
+   * - ``owner``
+     - 1
+     - The owner token is among them. ``has_data`` must then be set, except
+       in a clean token-only return to the home.
+   * - ``dirty``
+     - 1
+     - Dirty flag travelling with the owner token. 0 without ``owner``.
+   * - ``has_data``
+     - 1
+     - Two flits carry the line.
+   * - ``memory``
+     - 1
+     - The home's reply to a memory read (a take). It ends the requester's
+       ``RSP_MEMWAIT``.
+   * - ``error``
+     - 1
+     - The memory read returned an AXI error. Set only with ``memory`` and
+       ``count`` 0.
+   * - ``first_sector``
+     - 1
+     - Which half the first data flit carries.
+
+Every ``RSP_TOK`` except an error carries at least one token. A cache sends
+``RSP_TOK`` to another cache or to the home. The home sends every response
+type to caches only.
+
+Credit class
+~~~~~~~~~~~~
+
+.. list-table:: ``ring_crd_t``
+   :header-rows: 1
+   :widths: 16 10 74
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - A credit is carried.
+   * - ``dest``, ``src``
+     - 3 each
+     - Slice that receives the credit, and the slice whose ejection buffer
+       freed it.
+   * - ``agent``
+     - 1
+     - Agent whose buffer freed the entry.
+   * - ``rsv``
+     - 4
+     - Slot reservation of the ring slot.
+
+Every source holds ``CreditsPerSource`` (2) credits for each destination
+agent, so an ejection buffer holds ``EjectEntries`` responses and a response
+always sinks.
+
+AXI user bits
+~~~~~~~~~~~~~
+
+``axi_user_t`` (5 bits) holds ``owner`` and a 4-bit ``count``. It is RUSER on
+every read beat and AWUSER on every write.
+
+Memory contract
+---------------
+
+The HBM controller keeps each line's token count and owner bit in metadata
+and honours the following contract, which the testbench memory model
+implements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Transfer
+     - Effect on the metadata
+   * - Read, OKAY
+     - Returns the data and the metadata on RUSER, and sets the metadata to
+       zero. This is called a take.
+   * - Read, SLVERR or DECERR
+     - Leaves the metadata unchanged. RUSER is ignored.
+   * - Write
+     - Adds the tokens on AWUSER to the metadata, even when the response is
+       an error, and writes the data under WSTRB.
+   * - Token-only return
+     - A one-beat write with every WSTRB bit low. Only the metadata changes.
+   * - Reset
+     - Drops every outstanding transaction, sets every line's metadata to all
+       ``Tokens`` tokens with the owner bit, then asserts ``mem_ready_i``.
+
+Writes to one line complete in issue order. A read of a line is issued only
+after every earlier write to that line has completed. A write is never held
+behind a read.
+
+Transient requests
+------------------
+
+A miss allocates an MSHR and sends ``REQ_GETS`` (read) or ``REQ_GETX``
+(write or atomic). A slice that holds tokens for the line, has no live MSHR
+for it and sees no active persistent entry for it answers at once:
+
+.. list-table:: Transient reply policy
+   :header-rows: 1
+   :widths: 14 38 48
+
+   * - Request
+     - Held by the responder
+     - Reply
+   * - GETX
+     - Any tokens
+     - All tokens, with data if it holds the owner
+   * - GETS
+     - All tokens, owner, dirty
+     - All tokens with data (migratory sharing)
+   * - GETS
+     - Owner and at least 2 tokens
+     - Data and one non-owner token
+   * - GETS
+     - Owner only
+     - The owner token with data
+   * - GETS
+     - Non-owner tokens only
+     - Nothing
+
+A slice with a live MSHR for the line never answers a transient request for
+it. A slice whose persistent table has a valid entry for the line answers no
+transient request either, because its tokens are owed to the persistent
+winner. Dropping a transient request is always safe, which is why the
+duplicate tags can filter snoops.
+
+Home agent
+----------
+
+The home agent answers transient requests for memory. On ``REQ_GETS`` or
+``REQ_GETX`` for one of its lines it does the following:
+
+1. If the memory-token filter shows the line at zero, a take of the line is
+   already in flight, or its persistent table has a valid entry for the
+   line, it drops the request.
+2. Otherwise it waits for two free credits toward the requester's cache (one
+   for ``RSP_MEMWAIT``, one for the reply) and leaves the request on the
+   ring until it has them.
+3. It sends ``RSP_MEMWAIT``, then issues the take.
+4. When the take returns OKAY with tokens, it sends one ``RSP_TOK`` with
+   ``memory`` set and memory's tokens, with data only if the owner token came
+   back. With no tokens it sends ``RSP_MEMDONE``. On a read error it sends
+   ``RSP_TOK`` with ``memory`` and ``error`` set and ``count`` 0.
+
+The home sends its responses to one cache in order, and the ring keeps them
+in order because a unicast takes a fixed route and a response always sinks.
+The MSHR relies on this. ``RSP_MEMWAIT`` always arrives before the reply to
+the same take, so a reply that ends the wait can never be overtaken by the
+wait it ends.
+
+A write-back or token-only return that reaches the home is accepted into its
+write queue and written to memory. With a valid persistent entry for the line
+the home can instead send the tokens straight to the winner on the credit it
+reserves for that entry. It does so only when the return carries data or no
+owner token. A clean token-only return that carries the owner token has no
+data, so it is written to memory and taken back for the winner (see CE-1).
+
+Memory-token filter
+~~~~~~~~~~~~~~~~~~~
+
+The filter (``FilterEntries`` entries) lists lines whose memory metadata is
+known to hold no token. It only saves takes, so losing an entry is always
+safe.
+
+* An entry is set when a take returns OKAY, unless the home accepted a
+  write-back or token return for the line after that take was issued.
+* An entry is cleared when the home accepts a write-back or token return for
+  the line.
+* An entry can be evicted at any time.
+
+The exception to setting is needed because a write accepted after the take
+can reach memory before or after the read. For example, memory holds 7 tokens
+including the owner and slice 2 holds 1. Slice 0 sends GETS and the home
+issues a take. Slice 2 evicts, and the home accepts and writes its token. If
+the read is performed first and the write second, the take returns OKAY with 7
+tokens but memory now holds 1. Setting the filter here would hide that token
+from every later request and from a persistent request, which would then wait
+forever. The message model checks that the filter never shows zero while
+memory holds a token (see CE-4).
+
+Persistent takes
+~~~~~~~~~~~~~~~~
+
+The home's persistent table is its slice's table. Whenever an entry for one of
+its lines is valid and the filter does not show the line at zero, the home
+takes memory's tokens for the winner. It starts such a take on a
+``REQ_PACT``, on a ``REQ_PDEACT`` that leaves another entry valid, and after
+writing a return that arrived while an entry was valid. The take waits for a
+free take slot and for one free credit toward the winner. Its reply goes to
+the slice that was the winner when the take was issued, which passes the
+tokens on if it is no longer the winner. A take that finds no tokens sends
+nothing. A read error sends the error ``RSP_TOK``, which ends the winner's
+persistent request.
+
+Timeout, retry and backoff
+--------------------------
+
+The MSHR sends its first transient request and starts its timer (register,
+default 96 cycles). On timeout it waits a random 0 to 31 cycles from the LFSR,
+masked by the backoff register, and retries with a broadcast. After the
+second retry times out, the MSHR asks for the slice's persistent slot.
+
+During the first attempt only, ``RSP_MEMWAIT`` holds the timer until memory's
+reply (``RSP_TOK`` with ``memory`` set, or ``RSP_MEMDONE``) arrives. A
+``RSP_MEMWAIT`` that arrives in a later attempt, or with no MSHR for the line,
+is dropped. A ``RSP_MEMWAIT`` left over from an earlier MSHR for the same line
+holds the new MSHR's first attempt until the reply that follows it, which is
+bounded by the home's response order.
+
+The first attempt can go to the predictor's destination set (the predicted
+holder and the home) when the predictor has a confident entry. Retries always
+broadcast.
+
+Persistent requests
+-------------------
+
+Each slice has a persistent table with one entry per slice
+(``ptable_entry_t``: ``valid``, ``line``, ``marked``) and can run one
+persistent request of its own at a time. The oldest escalated MSHR takes that
+slot.
+
+Activation
+   The requester sets its own entry and broadcasts ``REQ_PACT``. It may do so
+   only when none of its entries for the line is marked.
+
+Winner
+   For a line, the winner is the valid entry with the lowest slice id in the
+   local table. Tables can differ for a few cycles while messages travel, and
+   tokens sent to a slice that is no longer the winner are passed on.
+
+Forwarding
+   Every slice that holds tokens for a line whose winner is another slice
+   sends all of them to the winner, with data if it holds the owner token,
+   in a later pipeline pass. Tokens that arrive later are passed on the same
+   way. The only exception is a slice in the hold of a satisfied MSHR, which
+   forwards after the hold.
+
+Completion
+   A persistent request completes when it holds all ``Tokens`` tokens and
+   valid data, for reads as well as writes, or when memory's error reply
+   reaches it. After the hold, the requester marks every valid entry for the
+   line in its own table, clears its own entry and broadcasts
+   ``REQ_PDEACT``.
+
+Deactivation
+   A slice that receives ``REQ_PDEACT`` clears the sender's entry and its
+   mark.
+
+Ordering
+   ``REQ_PACT`` and ``REQ_PDEACT`` from one slice reach each other slice in
+   issue order. A ``REQ_PACT`` for a valid entry, or a ``REQ_PDEACT`` for an
+   invalid one, is a protocol error.
+
+Marking makes arbitration fair. Once a persistent request's activation has
+reached every slice, each other slice completes at most one persistent request
+for the line before it does, because the completer's mark blocks its next
+activation until the waiting entry is cleared. With 8 slices a persistent
+request is therefore passed at most 7 times. Victim choice avoids a way whose
+line has a valid entry whenever the set has another candidate.
+
+Satisfied lines and the hold
+----------------------------
+
+An MSHR's need is met by a token and valid data for a read, and by all
+``Tokens`` tokens and valid data for a write or a persistent request. The
+slice then holds the line for at most ``HoldPasses`` (14) pipeline passes and
+answers no request for it, persistent ones included. The passes serve, in
+order:
+
+1. the MSHR's targets (up to ``TargetsPerMshr``),
+2. the requests parked on the line (up to ``HoldParkedMax``), but only once
+   no target is left, because every target is older than every parked
+   request (see CE-2),
+3. the drain of the line's write-combining entry, last, so stores merged
+   during the hold drain while every token is still present.
+
+A request that lacks a resource on its pass (response slot, buffer entry)
+stays where it is, and so does every request behind it. When the hold ends,
+a persistent requester sends ``REQ_PDEACT``. The MSHR retires if no target is
+left. Otherwise it stays allocated. If it still has its permission and no
+other slice is the persistent winner, it starts another hold. If its
+permission is gone, it starts a new transient attempt.
+
+A store or atomic that parks behind a read MSHR raises that MSHR's need to
+write, so the hold has every token when it drains the stores.
+
+Parking and the port
+--------------------
+
+A load to a line whose MSHR exists joins its targets. A store or atomic to a
+line whose MSHR has targets parks, and every request to a line with a parked
+request parks behind it. A parked request wakes when its blocking condition
+clears. When an MSHR retires with requests still parked on its line, the
+oldest is reissued and allocates an MSHR that goes straight to the persistent
+slot, without a new transient phase. Together with the hold, this serves every
+request accepted for a line within two rounds.
+
+To keep that bound, a line has at most 8 targets and 4 parked requests. The
+port does not accept a further request for a line while the requests for it
+that may still park (parked, in the input queue and in the pipeline ahead of
+P2) fill the 4 parking slots.
+
+Stray tokens
+------------
+
+An ``RSP_TOK`` that finds no MSHR is absorbed into the line if it is present,
+else into a newly allocated way, else sent to the home as a return. Processing
+an incoming ``RSP_TOK`` never waits for a credit toward another cache,
+because tokens owed to a persistent winner leave in a later pipeline pass.
+Stray ``RSP_MEMWAIT`` and ``RSP_MEMDONE`` are dropped, and so is an error
+``RSP_TOK`` that finds no MSHR.
+
+Memory read errors
+------------------
+
+An error ``RSP_TOK`` ends the MSHR for the line in whatever attempt it is.
+The tokens already in the line stay. The slice then does the following:
+
+* Ends the wait for memory and gives every target an error response.
+* Ends a persistent request (hold, mark, ``REQ_PDEACT`` as on completion).
+* Discards the line's write-combining entry, logs the lost stores with
+  ``ERR_WCB_LOST`` and the line address, and raises the interrupt. Acknowledged
+  chiplet stores to those bytes are lost, and software learns it from the log.
+* Answers every device store in the discarded entry, which is not yet
+  acknowledged, with an error.
+* Completes every release waiting on the entry with an error.
+
+The read error itself is logged as ``ERR_AXI_READ``. Parked requests are then
+reissued as after any retirement. An AXI write error is logged as
+``ERR_AXI_WRITE``, and its tokens count as returned.
+
+Reset and memory ready
+----------------------
+
+``mem_ready_i`` is a device-wide ready. It is asserted only when every memory
+controller has reset its metadata and every slice is out of reset. Until it
+is asserted, no port accepts a transfer and no slice injects a request or
+response. The ring stops and the persistent tables accept messages from the
+release of reset, so nothing in flight is lost when chiplets leave reset at
+different times. All slices of a device are reset together, because a slice
+reset alone would lose the tokens it holds.
+
+Release and the port
+--------------------
+
+The SM sends a device-scope release only after every earlier store has been
+acknowledged. A release therefore waits only for the write-combining entries
+present at its arrival. It does not need to look for stores in the input
+queue or the park list.
+
+Pipeline rules
+--------------
+
+The slice pipeline reads protocol state at P1 and writes it at P3, so the
+following rules keep a later operation from acting on a stale view:
+
+* P0 holds an operation while an operation for the same set is in P1, P2 or
+  P3. The match vectors registered at P1 therefore always include the tag,
+  MSHR and write-combining updates of every older operation.
+* The first target of a read MSHR is answered from the arriving fill only
+  when the write-combining buffer has no entry for the line. Otherwise it is
+  answered through P4, which merges the buffered bytes (see CE-5).
+* Loads merge buffered bytes at P4 whether they hit or are replayed.
+* An operation enters P0 only when it holds every output resource it can
+  need, so a hold pass that lacks a response slot leaves its request in place
+  instead of stalling the pipeline.
+
+Deadlock freedom
+----------------
+
+Dependencies between message classes run one way:
+
+1. A request (transient or persistent) waits only on response credits.
+2. The cache agent waits only on home credits, and only to return tokens.
+3. The home agent waits only on AXI, which always drains.
+4. Responses always sink, because credits are reserved before they are sent.
+5. Credits always sink.
+
+Persistent messages are always accepted and never circle the ring. Because
+no class waits on a class above it, no cycle of waits can form.
+
+Model checking
+--------------
+
+Two Murphi models check this protocol with rumur. ``make model`` builds and
+runs them outside CI. The generated C is compiled with ``-O2 -mcx16``, every
+idle field is undefined so that it does not multiply the states, and each
+verifier runs with two threads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Content
+   * - ``dv/murphi/token_protocol.m``
+     - Message model: 3 slices, one home with memory (the home agent of slice
+       0), 1 line, 3 tokens
+   * - ``dv/murphi/slice_pipeline.m``
+     - Pipeline model: one slice clock by clock against an abstract rest of
+       the system
+   * - ``dv/murphi/model.mk``
+     - The ``model`` target, included by the top-level ``Makefile``
+
+Each model runs twice. The safety run checks the invariants at full size with
+the liveness properties removed. The liveness run keeps them at a smaller
+size, because rumur's liveness pass is far slower than its search. Two more
+runs check copies with one fixed rule reverted, and they must fail with the
+counterexample that the rule fixes. This shows that the checks can fail.
+
+Message model
+~~~~~~~~~~~~~
+
+The message model holds the caches, MSHRs, persistent tables, the home agent
+with its filter, take slot and write queue, and memory metadata. Responses
+between caches travel unordered. The home's responses to each cache and the
+persistent messages between each pair of slices travel in order. It contains
+transient and persistent requests, a retry, evictions, stray tokens,
+``RSP_MEMWAIT`` and ``RSP_MEMDONE``, the filter and its eviction, memory read
+errors on a take, and writes that race takes. Every message that a state does
+not expect stops the run with an error.
+
+Beyond the invariants under "Tokens and permissions" it checks that the
+filter never shows zero while memory holds a token, and that a persistent
+request is passed by at most one persistent request of each other slice once
+its activation has reached every slice. A state in which nothing can happen
+is a deadlock, unless the run has used its events and every MSHR, queue and
+message has drained. The liveness run checks that every MSHR can always
+retire and that every persistent request can always complete.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+The pipeline model runs one slice clock by clock. P0 picks a source among
+those that are ready (ring response, hold pass, persistent forward, snoop,
+drain, replay queue head, input queue). An operation decides at P2 and writes
+tags and buffers at P3, and loads merge buffered bytes and are answered at P4.
+P0 holds while an operation for the same set is in P1, P2 or P3. The fill
+bypass is the only other bypass. The model holds the tag entry, one MSHR with
+its targets and hold state, the write-combining entry with its mask, the park
+list (whose head is the replay queue), the input queue, the persistent table
+and port backpressure. The rest of the system holds the other tokens, answers
+misses, sends snoops, runs a persistent request of a higher-priority slice
+and reports memory read errors.
+
+It checks token conservation, a single owner token, that a drain holds every
+token, that a load holds a token and valid data, and that every load returns
+the last store accepted before it at the port. The latter is the same-line
+order at the port. The liveness run checks that the slice can always return
+to idle with every accepted request answered, and that both persistent
+requests can always complete.
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 12 42
+
+   * - Run
+     - States
+     - Time
+     - Result
+   * - Message model, safety
+     - over 5,200,000
+     - over 300 s
+     - Did not finish. No error among the states explored.
+   * - Message model, liveness
+     - over 2,400,000
+     - over 300 s
+     - Did not finish. No error among the states explored.
+   * - Pipeline model, safety
+     - 16,489,162
+     - 124 s
+     - No error
+   * - Pipeline model, liveness
+     - 677,650
+     - 11 s
+     - No error
+   * - Filter set on every OKAY take
+     - 1,798,965
+     - 337 s
+     - Filter invariant fails, as expected (CE-4)
+   * - Fill bypass ignores the buffer
+     - 481,168
+     - 7 s
+     - Stale load caught, as expected (CE-5)
+
+Times are wall-clock times with two threads on a shared machine of the
+project's kind, so they vary with its load. ``make model`` stops each run
+after 300 s (``MODEL_TIME_LIMIT``) and fails if a run is cut off.
+
+The message model does not yet fit the five-minute limit, so ``make model``
+fails on it. Every state it explored before the limit passed every check, and
+all four message-model counterexamples below were found within the limit.
+Lowering the retry count, the number of evictions or the read errors did not
+shrink it enough. Most states come from the order in which the deliveries of
+two broadcasts, their replies and the persistent messages interleave. The
+next cut is to deliver each transient broadcast to every cache in one step.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both models were cut down as follows to fit the five-minute limit:
+
+* The message model escalates after one retry instead of two. The second
+  retry sends the same message from the same state.
+* A message model run starts at most 2 misses, makes at most 2 evictions and
+  sees at most 1 memory read error. Write hits are not limited. Its liveness
+  run has 2 tokens and no evictions.
+* A retry replaces the undelivered copies of the previous attempt's
+  broadcast, and a slice escalates only when its earlier persistent messages
+  have been delivered. Both are safe because a transient request can be
+  dropped and a persistent message crosses the ring far faster than three
+  timeouts.
+* The home's reserved credit toward the winner is modelled as a free choice
+  between forwarding and writing a return, so both paths are covered.
+* Data is one bit. A store writes the opposite of the last value, so a stale
+  value is always visible. The pipeline model has one byte, so partial masks
+  are not covered.
+* The pipeline model has 2 tokens, one MSHR target, two parking slots, a
+  one-entry input queue and at most 4 accepted requests in a run (2 in its
+  liveness run). Events of the rest of the system are taken only when P1 to
+  P3 are empty, because the pipeline sees them only at P0. Persistent
+  messages can arrive in any cycle.
+* Atomics, the predictor, sectors, set conflicts with other lines and
+  replacement are not modelled. An atomic takes the store's path for parking
+  and needs write permission.
+* AXI write errors are not injected. They change no token count.
+* The timeout, backoff and hold are untimed. The hold is bounded by its pass
+  count, and the liveness runs cover progress.
+
+Counterexamples
+---------------
+
+Each counterexample below was found by a model and is a directed test for the
+system testbench. Slice numbers refer to the 3-slice formal build. The same
+stimulus applies to the 8-slice build with any three slices on a line whose
+home is slice 0.
+
+CE-1: clean owner return forwarded without data
+   Stimulus: slices 0 and 1 miss on a line with GETS while memory holds every
+   token. The home takes for slice 1. Slice 0 times out twice and activates a
+   persistent request, and its ``REQ_PACT`` reaches the home before slice 1.
+   The take returns every token with data to slice 1, which reads, retires
+   and evicts the clean line as a token-only return carrying the owner token.
+   Expected: the home writes the return to memory with all strobes low and
+   takes it back, and slice 0 receives every token with the current data and
+   completes. No slice ever holds the owner token without valid data.
+   Resolution: a return with the owner token and no data is never forwarded
+   on the winner's credit.
+
+CE-2: parked store passes a later target in the hold
+   Stimulus: a device store to byte 0 misses, merges into the write-combining
+   buffer and allocates a write MSHR. Tokens arrive and the hold starts, and
+   the target phase finds no target. A load to the line is accepted and joins
+   the MSHR's targets. A chiplet store to byte 0 with a new value is accepted
+   after the load and parks. Expected: the load returns the device store's
+   value, then the chiplet store merges and drains. Resolution: the hold
+   replays parked requests only when no target is left.
+
+CE-3: home responses overflow the requester's buffer
+   Stimulus: slice 0 misses, and the home answers each attempt with
+   ``RSP_MEMWAIT`` and an error reply while slice 0 does not eject its
+   responses. Expected: the home accepts no further transient request from
+   slice 0 until it holds two credits toward it, and no response is ever
+   dropped. Resolution: the home reserves the credits for ``RSP_MEMWAIT`` and
+   the reply before it accepts a transient request, and one credit toward the
+   winner before a persistent take.
+
+CE-4: filter set while a return races the take
+   Stimulus: memory holds every token but one, which slice 2 holds. Slice 0
+   sends GETS and the home issues a take. Slice 2 evicts, and the home accepts
+   and writes the return, which completes after the read. The take returns
+   OKAY. Then slice 1 sends GETX. Expected: the home takes again and slice 1
+   collects every token and completes its write. Resolution: the filter is not
+   set when a return was accepted after the take was issued. ``make model``
+   runs the message model with the old rule and expects the filter invariant
+   to fail.
+
+CE-5: fill bypass misses a buffered store
+   Stimulus: a chiplet store merges into the write-combining buffer and is
+   acknowledged. The rest of the system takes the line with GETX before the
+   drain. A load to the line misses, and the fill returns the line without
+   the store's bytes. Expected: the load returns the stored bytes.
+   Resolution: the fill bypass is used only when the buffer has no entry for
+   the line. ``make model`` runs the pipeline model without that condition
+   and expects the stale load to be caught.
+
+The following cases from the design review are covered by both models and
+need a directed test each, with the same expected outcome as above (every
+request completes, no token is lost, and loads return the last store in port
+order):
+
+* An eviction of a sharer races an incoming ``REQ_PACT`` (message model).
+* Returns queued at the home behind an earlier write while the filter is
+  cleared and a ``REQ_PACT`` arrives (message model).
+* A read error on a take, for a transient and for a persistent request
+  (message model). A read error with a buffered chiplet store, a device
+  store and a waiting release (pipeline model): the store is lost and
+  logged, the device store and the release get error responses.
+* Two persistent requests for one line, and a third slice activating while
+  one is marked (message model).
+* A load misses, a store parks behind it, the read need is met with one
+  token, and the MSHR retires with the store still parked (pipeline model).
+* A store parks behind a read miss, and the hold drains it with every token
+  present (pipeline model).
+* Port backpressure during a hold, so the hold ends with a target left while
+  a higher-priority persistent request waits (pipeline model).

@@ -636,12 +636,12 @@ Results
      - 11 s
      - No error
    * - Filter set on every OKAY take
-     - 1,798,965
-     - 337 s
+     - 1,741,564
+     - 205 s
      - Filter invariant fails, as expected (CE-4)
    * - Fill bypass ignores the buffer
-     - 481,168
-     - 7 s
+     - 1,478,622
+     - 10 s
      - Stale load caught, as expected (CE-5)
 
 Times are wall-clock times with two threads on a shared machine of the
@@ -652,9 +652,11 @@ The message model does not yet fit the five-minute limit, so ``make model``
 fails on it. Every state it explored before the limit passed every check, and
 all four message-model counterexamples below were found within the limit.
 Lowering the retry count, the number of evictions or the read errors did not
-shrink it enough. Most states come from the order in which the deliveries of
-two broadcasts, their replies and the persistent messages interleave. The
-next cut is to deliver each transient broadcast to every cache in one step.
+shrink it enough, and neither did delivering each broadcast to every cache in
+one step. Most states come from the order in which the deliveries of two
+misses, their replies and the persistent messages interleave. The next cut is
+to split the model into runs that each enable one feature (read errors,
+evictions, persistent requests).
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -87,18 +87,36 @@ make test
 
 ## Measured results
 
-Results are filled in as the targets are measured.
+The cycle figures are printed as `MEASURE` lines by the system tests, which `make test` runs on
+the eight-slice testbench with a 150-cycle HBM model and 8-cycle die-to-die crossings.
 
-| Figure | Target | Measured | Make target |
+| Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
-| Chiplet-scope read hit | 8 cycles, one per cycle | not measured | `make test` |
-| Remote-owner read, neighbouring chiplet | 48 cycles | not measured | `make test` |
-| Remote-owner read, opposite chiplet | 48 cycles | not measured | `make test` |
-| Device release, empty buffer | 4 cycles | not measured | `make test` |
-| Hammer, every request | 2,000 cycles | not measured | `make test` |
-| Clock, full slice | 384 MHz | not run | `make synth` |
+| Chiplet-scope read hit | 8 cycles, one per cycle | 6 cycles, no stall cycle in a stream of hits | `make test` (`sys_measure_hit`) |
+| Remote-owner read, neighbouring chiplet | 48 cycles | 35 to 37 cycles | `make test` (`sys_measure_remote`) |
+| Remote-owner read, opposite chiplet | 48 cycles | 54 to 55 cycles, missed | `make test` (`sys_measure_remote`) |
+| Device release, empty buffer | 4 cycles | 2 cycles | `make test` (`sys_measure_release`) |
+| Hammer, every request | 2,000 cycles | 908 to 1,091 cycles | `make test` (`sys_hammer`) |
+| Hot line, every request | 2,000 cycles | 981 to 1,852 cycles | `make test` (`sys_hot_line`) |
+| Hammer under backpressure | 2,000 cycles | 953 to 1,665 cycles | `make test` (`sys_hammer_backpressure`) |
+| Clock, full slice | 384 MHz | not measured yet | `make synth` |
 | Layout, 64 KiB slice | routed, no DRC, no negative slack | not run | `make pnr` |
 
 ## Known issues
 
-- The design is being built. The list is kept current with each landing.
+Each line names a failing test, a missed target or a step not yet done, with its reason.
+
+- `sys_measure_remote`: the opposite-chiplet read takes 54 to 55 cycles against 48. The ring
+  stop's queues and the pipeline add cycles on the request, the owner's reply and the fill.
+- `sys_axi_errors_device_store`: a device store to a line whose memory read fails is answered
+  without `error` and performed by a later read.
+- `make model`: the message model does not finish its exhaustive search within five minutes,
+  so the target fails. The pipeline model passes.
+- `make synth`: synthesis stops on a front end array above the macro threshold. No timing
+  figure exists yet.
+- `make pnr` has not been run on the design.
+- The synthesized netlist has not been simulated, and the reset-from-X check is not built.
+- A remote read whose first attempt goes to a wrong prediction is not reported on its own.
+- Only the default build runs at system level. The builds without atomics or the predictor,
+  and the 64 KiB build, are linted and elaborated but not simulated.
+- Coverage and the formal proofs run with `make coverage` and `make formal` but not yet in CI.

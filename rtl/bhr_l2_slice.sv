@@ -566,6 +566,7 @@ module bhr_l2_slice
     .slice_id_i          (slice_id_i),
     .mem_ready_i         (mem_ready_i),
     .cfg_i               (cfg),
+    .pt_entries_i        (pt_entries),
     .lkp_valid_i         (mlkp_valid),
     .lkp_line_i          (mlkp_line),
     .lkp_set_i           (mlkp_set),

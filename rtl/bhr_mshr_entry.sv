@@ -54,6 +54,7 @@ module bhr_mshr_entry
     input logic hold_end_i,
     input logic decide_i,
     input logic [1:0] decision_i,
+    input logic resume_i,
 
     // State for the file
     output logic free_o,
@@ -65,6 +66,7 @@ module bhr_mshr_entry
     output logic esc_req_o,
     output logic esc_wait_o,
     output logic hold_req_o,
+    output logic yield_o,
     output need_e need_o,
     output attempt_t attempt_o,
     output logic persistent_o,
@@ -80,6 +82,7 @@ module bhr_mshr_entry
   // Decisions at the end of a hold, anything else starts a new attempt
   localparam logic [1:0] DecideRetire = 2'd0;
   localparam logic [1:0] DecideRehold = 2'd1;
+  localparam logic [1:0] DecideYield = 2'd3;
 
   // Cycles a retired entry stays out of the free list, so late reports of passes that saw it
   // before it retired find it idle
@@ -97,7 +100,8 @@ module bhr_mshr_entry
     PH_HOLD    = 4'd7,
     PH_POST    = 4'd8,
     PH_RETIRE  = 4'd9,
-    PH_COOL    = 4'd10
+    PH_COOL    = 4'd10,
+    PH_YIELD   = 4'd11
   } phase_e;
 
   phase_e phase_q;
@@ -140,6 +144,7 @@ module bhr_mshr_entry
   logic active;
   logic need_all;
   logic satisfied;
+  logic permission;
 
   // Compare the deadline against the time base and act on it a cycle later
   assign hit_now = armed_q && (deadline_q == now_i) && (phase_q == PH_WAIT);
@@ -151,6 +156,8 @@ module bhr_mshr_entry
   // need can find the line's permission already there
   assign satisfied = (state_i && (need_all ? state_all_i : state_read_i))
       || (!state_i && (need_all ? has_all_q : has_read_q));
+
+  assign permission = (need_q == NEED_WRITE) ? has_all_q : has_read_q;
 
   always_comb begin
     for (int unsigned slot = 0; slot < TargetsPerMshr; slot++) begin
@@ -300,10 +307,21 @@ module bhr_mshr_entry
                 phase_d = PH_RETIRE;
               end else if (decision_i == DecideRehold) begin
                 phase_d = PH_HOLDQ;
+              end else if (decision_i == DecideYield) begin
+                phase_d = PH_YIELD;
               end else begin
                 phase_d   = PH_SEND;
                 attempt_d = '0;
               end
+            end
+          end
+          PH_YIELD: begin
+            // Wait for the persistent forward to take the line, or for the winner to leave
+            if (!permission && !error_q) begin
+              phase_d   = PH_SEND;
+              attempt_d = '0;
+            end else if (!permission || resume_i) begin
+              phase_d = PH_HOLDQ;
             end
           end
           PH_RETIRE: begin
@@ -374,6 +392,7 @@ module bhr_mshr_entry
   assign esc_req_o = (phase_q == PH_ESC) && !ticketed_q;
   assign esc_wait_o = (phase_q == PH_ESC) && ticketed_q;
   assign hold_req_o = (phase_q == PH_HOLDQ);
+  assign yield_o = (phase_q == PH_YIELD);
   assign need_o = need_q;
   assign attempt_o = attempt_q;
   assign persistent_o = persistent_q;
@@ -393,6 +412,7 @@ module bhr_mshr_entry
   `BHR_ASSERT(hold_end_in_hold, !hold_end_i || (phase_q == PH_HOLD), clk_i, rst_ni)
   `BHR_ASSERT(decide_after_hold, !decide_i || ((phase_q == PH_POST) && (issued_q == '0)), clk_i,
               rst_ni)
+  `BHR_ASSERT(resume_when_yielding, !resume_i || (phase_q == PH_YIELD), clk_i, rst_ni)
   `BHR_ASSERT(grant_when_escalated, !grant_i || (phase_q == PH_ESC), clk_i, rst_ni)
   `BHR_ASSERT(retire_with_nothing_issued, !(phase_q == PH_RETIRE) || (issued_q == '0), clk_i,
               rst_ni)

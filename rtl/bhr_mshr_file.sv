@@ -17,6 +17,9 @@ module bhr_mshr_file
     input cfg_t      cfg_i,
     // verilator lint_on UNUSEDSIGNAL
 
+    // Persistent table, for the winner of a line before another hold
+    input ptable_entry_t [NumSlices-1:0] pt_entries_i,
+
     // Lookup, line and set at P0, result at P2
     input  logic         lkp_valid_i,
     input  line_t        lkp_line_i,
@@ -109,6 +112,7 @@ module bhr_mshr_file
   localparam int unsigned TargetW = $bits(mshr_target_t);
   localparam logic [1:0] DecideRetire = 2'd0;
   localparam logic [1:0] DecideRestart = 2'd2;
+  localparam logic [1:0] DecideYield = 2'd3;
 
   // Tickets never wrap while one waits, because far fewer escalations can happen meanwhile
   localparam int unsigned TicketW = MshrIdxW + 6;
@@ -132,6 +136,7 @@ module bhr_mshr_file
   mshr_mask_t esc_req;
   mshr_mask_t esc_wait;
   mshr_mask_t hold_req;
+  mshr_mask_t yielding;
   mshr_mask_t need_write;
   mshr_mask_t persistent;
   mshr_mask_t error;
@@ -225,6 +230,7 @@ module bhr_mshr_file
   logic eng_end;
   logic eng_decide;
   logic [1:0] eng_decision;
+  logic eng_resume;
 
   logic [MshrIdxW:0] busy_q;
 
@@ -306,6 +312,7 @@ module bhr_mshr_file
         .hold_end_i(eng_end && (eng_idx == mshr_idx_t'(e))),
         .decide_i(eng_decide && (eng_idx == mshr_idx_t'(e))),
         .decision_i(eng_decision),
+        .resume_i(eng_resume && (eng_idx == mshr_idx_t'(e))),
         .free_o(free[e]),
         .free_next_o(free_next[e]),
         .live_o(live[e]),
@@ -315,6 +322,7 @@ module bhr_mshr_file
         .esc_req_o(esc_req[e]),
         .esc_wait_o(esc_wait[e]),
         .hold_req_o(hold_req[e]),
+        .yield_o(yielding[e]),
         .need_o(need[e]),
         .attempt_o(attempt[e]),
         .persistent_o(persistent[e]),
@@ -364,8 +372,8 @@ module bhr_mshr_file
       if (alloc_pred_q) begin
         pred_valid_q[alloc_pred_idx_q] <= pred_hit_i;
       end
-      // Drop the prediction when a hold starts a new attempt, which always broadcasts
-      if (eng_decide && (eng_decision == DecideRestart)) begin
+      // Drop the prediction when a hold can lead to a new attempt, which always broadcasts
+      if (eng_decide && ((eng_decision == DecideRestart) || (eng_decision == DecideYield))) begin
         pred_valid_q[eng_idx] <= 1'b0;
       end
     end
@@ -668,7 +676,10 @@ module bhr_mshr_file
   bhr_mshr_hold u_hold (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
+      .slice_id_i        (slice_id_i),
+      .pt_entries_i      (pt_entries_i),
       .req_i             (hold_req),
+      .yield_i           (yielding),
       .line_i            (line_q),
       .way_i             (way_q),
       .unserved_i        (unserved),
@@ -698,7 +709,8 @@ module bhr_mshr_file
       .end_valid_o       (eng_end),
       .pers_done_o       (pers_done_o),
       .decide_valid_o    (eng_decide),
-      .decision_o        (eng_decision)
+      .decision_o        (eng_decision),
+      .resume_valid_o    (eng_resume)
   );
 
   // Retirement, one entry a cycle because decisions come from the sequencer

@@ -10,9 +10,17 @@ module bhr_mshr_hold
     // verilator lint_off SYNCASYNCNET
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
+    input slice_id_t slice_id_i,
 
-    // Entries waiting for a hold and their state
+    // Persistent table, for the winner of the held line
+    // The marks play no part in choosing the winner
+    // verilator lint_off UNUSEDSIGNAL
+    input ptable_entry_t [NumSlices-1:0] pt_entries_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    // Entries waiting for a hold, entries yielding to a winner, and their state
     input mshr_mask_t req_i,
+    input mshr_mask_t yield_i,
     input line_t line_i[NumMshrs],
     input way_t way_i[NumMshrs],
     input logic [TargetsPerMshr-1:0] unserved_i[NumMshrs],
@@ -54,13 +62,19 @@ module bhr_mshr_hold
     output logic end_valid_o,
     output logic pers_done_o,
     output logic decide_valid_o,
-    output logic [1:0] decision_o
+    output logic [1:0] decision_o,
+    output logic resume_valid_o
 );
 
   localparam logic [1:0] DecideRetire = 2'd0;
   localparam logic [1:0] DecideRehold = 2'd1;
   localparam logic [1:0] DecideRestart = 2'd2;
+  localparam logic [1:0] DecideYield = 2'd3;
   localparam int unsigned PassW = $clog2(HoldPasses + 1);
+
+  // Cycles from taking an entry until the winner of its line is known
+  localparam int unsigned WinnerLatency = 2;
+  localparam int unsigned SettleW = $clog2(WinnerLatency + 1);
 
   typedef enum logic [2:0] {
     ENG_IDLE        = 3'd0,
@@ -69,7 +83,8 @@ module bhr_mshr_hold
     ENG_PARK        = 3'd3,
     ENG_PARK_WAIT   = 3'd4,
     ENG_DRAIN       = 3'd5,
-    ENG_WAIT        = 3'd6
+    ENG_WAIT        = 3'd6,
+    ENG_CHECK       = 3'd7
   } eng_state_e;
 
   eng_state_e state_q;
@@ -92,35 +107,68 @@ module bhr_mshr_hold
   logic advance;
   logic pers_done_q;
   logic [PassW-1:0] passes_q;
+  logic take;
+  logic in_flight;
+
+  // Winner of the held line
+  slice_mask_t self_mask;
+  slice_mask_t pt_match_q;
+  logic other_winner_q;
+  logic [SettleW-1:0] settle_q;
+  logic winner_known;
 
   // Round-robin pick among waiting entries
   mshr_idx_t rr_q;
   mshr_idx_t pick;
   logic pick_found;
 
+  mshr_mask_t waiting;
+
+  assign waiting = req_i | yield_i;
+
   always_comb begin
     pick = '0;
     pick_found = 1'b0;
     for (int unsigned i = 0; i < NumMshrs; i++) begin
-      if (!pick_found && req_i[i] && (mshr_idx_t'(i) >= rr_q)) begin
+      if (!pick_found && waiting[i] && (mshr_idx_t'(i) >= rr_q)) begin
         pick = mshr_idx_t'(i);
         pick_found = 1'b1;
       end
     end
     for (int unsigned i = 0; i < NumMshrs; i++) begin
-      if (!pick_found && req_i[i]) begin
+      if (!pick_found && waiting[i]) begin
         pick = mshr_idx_t'(i);
         pick_found = 1'b1;
       end
     end
   end
 
-  assign pick_valid_o = (state_q == ENG_IDLE) && pick_found;
-  assign idx_o = pick_valid_o ? pick : idx_q;
+  // A yielding entry is taken only to look at its winner again
+  assign take = (state_q == ENG_IDLE) && pick_found;
+  assign pick_valid_o = take && req_i[pick];
+  assign idx_o = take ? pick : idx_q;
+
+  // Compare the held line against the table, then find the winner, in separate stages
+  assign self_mask = slice_mask_t'(1) << slice_id_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pt_match_q <= '0;
+      other_winner_q <= 1'b0;
+    end else begin
+      for (int unsigned s = 0; s < NumSlices; s++) begin
+        pt_match_q[s] <= pt_entries_i[s].valid && (pt_entries_i[s].line == line_q);
+      end
+      other_winner_q <= ((pt_match_q & (self_mask - 1'b1)) != '0)
+          || (((pt_match_q & self_mask) == '0) && (pt_match_q != '0));
+    end
+  end
+
+  assign winner_known = (settle_q == '0);
 
   // Skip targets answered since the hold began, such as a first target served by the fill
   assign remaining = remaining_q & unserved_i[idx_q];
-  assign advance = !out_valid_q || hold_ready_i;
+  assign advance = !out_valid_q || issue_valid_o;
 
   always_comb begin
     next_slot = '0;
@@ -133,6 +181,11 @@ module bhr_mshr_hold
 
   // Stop replaying once a target stays, so the targets behind it stay too
   assign stayed = (sent_q & ~issued_i[idx_q] & unserved_i[idx_q]) != '0;
+
+  // Offer a target only once the one ahead has its outcome. Otherwise the targets behind one
+  // that stays are served first, and if the line then goes to a persistent winner, an older load
+  // returns newer data than a younger one.
+  assign in_flight = issued_i[idx_q] != '0;
   assign targets_left = (unserved_i[idx_q] != '0) || (tgt_valid_i && (tgt_idx_i == idx_q));
 
   // Step through targets, parked requests, the drain and the wait for outcomes
@@ -146,12 +199,19 @@ module bhr_mshr_hold
     end_valid_o = 1'b0;
     decide_valid_o = 1'b0;
     decision_o = DecideRetire;
+    resume_valid_o = 1'b0;
     case (state_q)
       ENG_IDLE: begin
         if (pick_found) begin
-          state_d = ENG_TARGETS;
+          state_d = req_i[pick] ? ENG_TARGETS : ENG_CHECK;
           remaining_d = unserved_i[pick];
           out_valid_d = 1'b0;
+        end
+      end
+      ENG_CHECK: begin
+        if (winner_known) begin
+          resume_valid_o = yield_i[idx_q] && !other_winner_q;
+          state_d = ENG_IDLE;
         end
       end
       ENG_TARGETS: begin
@@ -192,7 +252,7 @@ module bhr_mshr_hold
         end
       end
       ENG_WAIT: begin
-        if (issued_i[idx_q] == '0) begin
+        if (!in_flight && winner_known) begin
           decide_valid_o = 1'b1;
           state_d = ENG_IDLE;
           decision_o = decide(idx_q);
@@ -203,6 +263,7 @@ module bhr_mshr_hold
   end
 
   // Retire once every target is served and the need is met, hold again while permission lasts
+  // and no other slice is the persistent winner, else yield the line to the winner
   function automatic logic [1:0] decide(mshr_idx_t idx);
     logic all_served;
     logic need_write;
@@ -211,12 +272,16 @@ module bhr_mshr_hold
     need_write = need_write_i[idx] || (need_write_valid_i && (need_write_idx_i == idx));
     permission = need_write ? has_all_i[idx] : has_read_i[idx];
     if (error_i[idx]) begin
-      return all_served ? DecideRetire : DecideRehold;
+      return all_served ? DecideRetire : ((permission && other_winner_q) ? DecideYield :
+          DecideRehold);
     end
     if (all_served && permission) begin
       return DecideRetire;
     end
-    return permission ? DecideRehold : DecideRestart;
+    if (permission) begin
+      return other_winner_q ? DecideYield : DecideRehold;
+    end
+    return DecideRestart;
   endfunction
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -229,17 +294,23 @@ module bhr_mshr_hold
       pers_done_q <= 1'b0;
       passes_q <= '0;
       sent_q <= '0;
+      settle_q <= '0;
     end else begin
       state_q <= state_d;
       remaining_q <= remaining_d;
       out_valid_q <= out_valid_d;
       pers_done_q <= end_valid_o && persistent_q;
-      if (pick_valid_o) begin
+      if (take) begin
+        settle_q <= SettleW'(WinnerLatency);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 1'b1;
+      end
+      if (take) begin
         sent_q <= '0;
       end else if (issue_valid_o) begin
         sent_q[issue_slot_o] <= 1'b1;
       end
-      if (pick_valid_o) begin
+      if (take) begin
         idx_q <= pick;
         rr_q <= pick + 1'b1;
         passes_q <= '0;
@@ -250,7 +321,7 @@ module bhr_mshr_hold
   end
 
   always_ff @(posedge clk_i) begin
-    if (pick_valid_o) begin
+    if (take) begin
       line_q <= line_i[pick];
       way_q <= way_i[pick];
       error_q <= error_i[pick];
@@ -262,7 +333,7 @@ module bhr_mshr_hold
   end
 
   // The target comes straight from the RAM, whose output holds while no read is made
-  assign hold_valid_o = ((state_q == ENG_TARGETS) && out_valid_q && !stayed)
+  assign hold_valid_o = ((state_q == ENG_TARGETS) && out_valid_q && !stayed && !in_flight)
       || (state_q == ENG_DRAIN);
   always_comb begin
     hold_o = '0;
@@ -277,10 +348,11 @@ module bhr_mshr_hold
     end
   end
 
-  assign issue_valid_o = (state_q == ENG_TARGETS) && out_valid_q && !stayed && hold_ready_i;
-  assign issue_slot_o  = out_slot_q;
-  assign hpark_idx_o   = idx_q;
-  assign pers_done_o   = pers_done_q;
+  assign issue_valid_o = (state_q == ENG_TARGETS) && out_valid_q && !stayed && !in_flight
+      && hold_ready_i;
+  assign issue_slot_o = out_slot_q;
+  assign hpark_idx_o = idx_q;
+  assign pers_done_o = pers_done_q;
 
   // A replay holds until taken, unless an older target of the hold stayed
   `BHR_ASSERT(hold_stable, !$past(hold_valid_o && !hold_ready_i)
@@ -288,7 +360,10 @@ module bhr_mshr_hold
   `BHR_ASSERT(hold_pass_bound, passes_q <= PassW'(HoldPasses - HoldParkedMax), clk_i, rst_ni)
   `BHR_ASSERT(park_done_expected,
               !hpark_done_i || (state_q == ENG_PARK) || (state_q == ENG_PARK_WAIT), clk_i, rst_ni)
+  `BHR_ASSERT_ONEHOT0(one_target_in_flight, issued_i[idx_q], clk_i, rst_ni)
   `BHR_COVER(hold_restart, decide_valid_o && (decision_o == DecideRestart), clk_i, rst_ni)
   `BHR_COVER(hold_again, decide_valid_o && (decision_o == DecideRehold), clk_i, rst_ni)
+  `BHR_COVER(hold_yield, decide_valid_o && (decision_o == DecideYield), clk_i, rst_ni)
+  `BHR_COVER(yield_resume, resume_valid_o, clk_i, rst_ni)
 
 endmodule

@@ -8,6 +8,9 @@ module bhr_mshr_tb;
   localparam int unsigned RetryLatency = 4;
   localparam int unsigned EscalateLatency = 3;
   localparam int unsigned HoldOpLimit = HoldPasses - HoldParkedMax;
+  // A hold decision sees the persistent table as it was this many cycles before the hold's
+  // first pass, or earlier
+  localparam int unsigned WinnerLag = 5;
 
   logic clk;
   logic rst_n;
@@ -74,6 +77,7 @@ module bhr_mshr_tb;
   logic pred_hit;
   slice_mask_t pred_dest;
   logic [MshrIdxW:0] busy_count;
+  ptable_entry_t [NumSlices-1:0] pt_entries;
 
   bhr_mshr_file dut (
       .clk_i               (clk),
@@ -81,6 +85,7 @@ module bhr_mshr_tb;
       .slice_id_i          (Self),
       .mem_ready_i         (mem_ready),
       .cfg_i               (cfg),
+      .pt_entries_i        (pt_entries),
       .lkp_valid_i         (lkp_valid),
       .lkp_line_i          (lkp_line),
       .lkp_set_i           (lkp_set),
@@ -172,6 +177,10 @@ module bhr_mshr_tb;
     bit was_escalated;
     bit post_pending;
     int stay_cycle;
+    // Winner history of the line
+    int free_last;
+    int free_hist[$];
+    int perm_gap_cycle;
     // Transient request timing
     int attempt;
     bit waiting;
@@ -202,6 +211,7 @@ module bhr_mshr_tb;
     bit merge;
     bit store;
     bit bypass;
+    bit pfwd;
     bit view_ok;
     mshr_idx_t view_idx;
   } lookup_t;
@@ -238,6 +248,15 @@ module bhr_mshr_tb;
   int presentations;
   int retries_checked;
   int exact_checks;
+
+  // Persistent table as the slice's table would hold it
+  ptable_entry_t [NumSlices-1:0] pt_table;
+  int force_stay_slot;
+  int force_stays;
+  int yields_seen;
+  mshr_mask_t yielding_prev;
+  int pfwd_takes;
+  int winner_checks;
 
   // Persistent slot stand-in
   bit pers_active;
@@ -310,6 +329,7 @@ module bhr_mshr_tb;
   bit act_lkp_merge;
   bit act_lkp_store;
   bit act_lkp_bypass;
+  bit act_lkp_pfwd;
   line_t act_lkp_line;
   set_t act_lkp_set;
   bit act_done;
@@ -361,6 +381,9 @@ module bhr_mshr_tb;
     model[idx].ops = 0;
     model[idx].holds = 0;
     model[idx].expect_pers_done = 0;
+    model[idx].free_last = -1;
+    model[idx].free_hist.delete();
+    model[idx].perm_gap_cycle = -1;
   endtask
 
   // The need is met by what the line holds, whether it just arrived or was there already
@@ -382,6 +405,22 @@ module bhr_mshr_tb;
     end
     return 1'b0;
   endfunction
+
+  // Winner of a line: the lowest slice with a valid entry for it
+  function automatic bit other_winner(line_t line);
+    for (int s = 0; s < NumSlices; s++) begin
+      if (pt_table[s].valid && pt_table[s].line == line) begin
+        return slice_id_t'(s) != Self;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic set_winner(int slice, bit valid, line_t line);
+    pt_table[slice].valid  = valid;
+    pt_table[slice].line   = line;
+    pt_table[slice].marked = 1'b0;
+  endtask
 
   function automatic bit outcome_owed(int idx);
     foreach (model[idx].outstanding[k]) begin
@@ -459,6 +498,7 @@ module bhr_mshr_tb;
     act_lkp_merge = 0;
     act_lkp_store = 0;
     act_lkp_bypass = 0;
+    act_lkp_pfwd = 0;
     act_done = 0;
     act_pred = 0;
   endtask
@@ -478,6 +518,7 @@ module bhr_mshr_tb;
   endtask
 
   task automatic drive();
+    bit pfwd_go;
     lkp_valid = act_lkp;
     lkp_line = act_lkp_line;
     lkp_set = act_lkp_set;
@@ -511,6 +552,15 @@ module bhr_mshr_tb;
     state_valid = act_state;
     state_idx = act_state_idx;
     state = act_state_data;
+    // A persistent forward takes every token of a line that is not held, at P3 in the pipeline
+    pfwd_go = lookup_pipe[1].valid && lookup_pipe[1].pfwd && lkp_view.hit && !lkp_view.in_hold;
+    if (pfwd_go && other_winner(lookup_pipe[1].line)) begin
+      state_valid = 1'b1;
+      state_idx = lkp_view.idx;
+      state = tag_state(0, 0);
+      pfwd_takes++;
+    end
+    pt_entries = pt_table;
     memwait_valid = act_memwait;
     memwait_idx = act_memwait_idx;
     memdone_valid = act_memdone;
@@ -546,13 +596,17 @@ module bhr_mshr_tb;
     end
 
     hpark_done = (park_due >= 0) && (cycle >= park_due);
-    hold_ready = ($urandom_range(0, 99) < hold_ready_pct);
+    // The pipeline takes no hold pass while a fill that may answer a first target is at P1,
+    // because both would report in the same cycle
+    hold_ready = ($urandom_range(0, 99) < hold_ready_pct) &&
+        !(lookup_pipe[0].valid && lookup_pipe[0].bypass);
     treq_ready = ($urandom_range(0, 99) < treq_ready_pct);
     pers_req_ready = !pers_active && ($urandom_range(0, 99) < pers_ready_pct);
   endtask
 
   // Checks and model updates for one cycle
   task automatic observe();
+    track_winners();
     check_status();
     check_retire();
     check_lookup();
@@ -560,6 +614,24 @@ module bhr_mshr_tb;
     check_treq();
     check_persistent();
     apply_inputs();
+  endtask
+
+  // Record, for every entry, when its line last had no other winner and when it lacked permission
+  task automatic track_winners();
+    foreach (model[i]) begin
+      if (model[i].live) begin
+        if (!other_winner(model[i].line)) begin
+          model[i].free_last = cycle;
+        end
+        model[i].free_hist.push_back(model[i].free_last);
+        if (model[i].free_hist.size() > WinnerLag + 1) begin
+          void'(model[i].free_hist.pop_front());
+        end
+        if (!permission(mshr_idx_t'(i))) begin
+          model[i].perm_gap_cycle = cycle;
+        end
+      end
+    end
   endtask
 
   // Lookup results at P2 and the first target at P3
@@ -674,6 +746,7 @@ module bhr_mshr_tb;
     lookup_pipe[0].cycle = cycle;
     lookup_pipe[0].merge = act_lkp_merge;
     lookup_pipe[0].store = act_lkp_store;
+    lookup_pipe[0].pfwd = act_lkp_pfwd;
   endtask
 
   // Retirement: every target served, the hold over, the need met or an error
@@ -748,6 +821,7 @@ module bhr_mshr_tb;
       model[pers_owner].expect_pers_done = 0;
       model[pers_owner].persistent = 0;
       pers_active = 0;
+      set_winner(Self, 0, '0);
     end
     foreach (model[i]) begin
       if (model[i].expect_pers_done && model[i].drain_cycle < cycle - 1) begin
@@ -781,11 +855,13 @@ module bhr_mshr_tb;
         fail($sformatf("target slot %0d out of order", hold.slot));
       end else if (model[idx].served[hold.slot] || model[idx].outstanding[hold.slot]) begin
         fail($sformatf("target slot %0d replayed after it was served", hold.slot));
+      end else if (outcome_owed(idx)) begin
+        fail($sformatf("target slot %0d replayed while an earlier target is in flight", hold.slot));
       end else if (hold.target !== model[idx].targets[hold.slot]) begin
         fail($sformatf("target slot %0d payload differs", hold.slot));
       end
-      // Targets behind one that stayed stay too, apart from those already on their way
-      if (model[idx].stay_cycle >= 0 && cycle >= model[idx].stay_cycle + 2) begin
+      // Targets behind one that stayed stay too
+      if (model[idx].stay_cycle >= 0) begin
         fail($sformatf("target slot %0d replayed after an earlier target stayed", hold.slot));
       end
       model[idx].last_slot = hold.slot;
@@ -794,6 +870,10 @@ module bhr_mshr_tb;
       done.idx = idx;
       done.slot = hold.slot;
       done.served = ($urandom_range(0, 99) < serve_pct);
+      if (int'(hold.slot) == force_stay_slot && force_stays > 0) begin
+        done.served = 0;
+        force_stays--;
+      end
       done.drain = 0;
       done_queue.push_back(done);
     end else if (hold.kind == HOLD_DRAIN) begin
@@ -831,6 +911,15 @@ module bhr_mshr_tb;
     end
     if (model[idx].error) begin
       error_holds++;
+    end
+    // Another hold with the permission kept throughout needs a moment with no other winner
+    // between the last drain and the decision
+    if (model[idx].holds > 0 && model[idx].perm_gap_cycle < model[idx].drain_cycle - 2) begin
+      winner_checks++;
+      if (model[idx].free_hist.size() == WinnerLag + 1
+          && model[idx].free_hist[0] < model[idx].drain_cycle - 1) begin
+        fail($sformatf("entry %0d held its line again while another slice was the winner", idx));
+      end
     end
     model[idx].holds++;
     model[idx].stay_cycle = -1;
@@ -1026,6 +1115,7 @@ module bhr_mshr_tb;
       pers_active = 1;
       pers_owner  = mshr_idx_t'(head);
       pers_grants++;
+      set_winner(Self, 1, model[head].line);
       model[head].persistent = 1;
       model[head].escalated  = 0;
       mark_satisfied(mshr_idx_t'(head));
@@ -1097,6 +1187,14 @@ module bhr_mshr_tb;
         model[hold_done_idx].stay_cycle = cycle;
       end
       if (hold_done_served) begin
+        // Targets are answered in the order they joined
+        for (int k = 0; k < int'(hold_done_slot); k++) begin
+          if (!model[hold_done_idx].served[k]) begin
+            fail($sformatf(
+                 "entry %0d served target %0d ahead of target %0d", hold_done_idx, hold_done_slot, k
+                 ));
+          end
+        end
         model[hold_done_idx].served[hold_done_slot] = 1;
         model[hold_done_idx].served_cycle[hold_done_slot] = cycle;
       end
@@ -1565,9 +1663,168 @@ module bhr_mshr_tb;
     wait_retired(other, 300);
   endtask
 
+  // Start a read entry with some targets, give it the line and wait for the end of its hold
+  task automatic yield_setup(line_t line, int stay_slot, output mshr_idx_t idx);
+    int start;
+    do_alloc(line, NEED_READ, 0, 1, idx);
+    step();
+    for (int k = 1; k < ((TargetsPerMshr < 3) ? TargetsPerMshr : 3); k++) begin
+      act_tgt = 1;
+      act_tgt_idx = idx;
+      act_tgt_data = random_target();
+      step();
+    end
+    force_stay_slot = stay_slot;
+    force_stays = 1;
+    give_state(idx, 1, 1);
+    start = cycle;
+    while ((model[idx].holds == 0 || model[idx].step != HS_NONE) && cycle < start + 100) begin
+      step();
+    end
+    if (model[idx].holds != 1) begin
+      fail("no hold after the line arrived");
+    end
+    for (int k = stay_slot; k < model[idx].targets.size(); k++) begin
+      if (model[idx].served[k]) begin
+        fail($sformatf("target %0d served in a hold whose target %0d stayed", k, stay_slot));
+      end
+    end
+  endtask
+
+  // Watch an entry for a while: no hold and no request while it yields
+  task automatic expect_yield(mshr_idx_t idx, int cycles);
+    int start;
+    start = cycle;
+    while (cycle < start + cycles) begin
+      step();
+      if (model[idx].holds != 1) begin
+        fail($sformatf("entry %0d held its line again while another slice is the winner", idx));
+        return;
+      end
+      if (treq_valid && treq.line == model[idx].line) begin
+        fail($sformatf("entry %0d started a new attempt while it kept its line", idx));
+        return;
+      end
+    end
+  endtask
+
+  // Persistent winners elsewhere and the order of targets after one stays
+  task automatic test_yield();
+    mshr_idx_t idx;
+    line_t line;
+    int when;
+    int takes;
+    int restarts_before;
+    int lower;
+    int higher;
+    cfg.timeout = 300;
+    cfg.backoff_mask = '0;
+    hold_ready_pct = 100;
+    treq_ready_pct = 100;
+    pers_ready_pct = 100;
+    serve_pct = 100;
+    lower = 0;
+    higher = int'(Self) + 1;
+
+    $display("mshr: yield, a target stays while a lower slice is the winner");
+    line = random_line();
+    set_winner(lower, 1, line);
+    yield_setup(line, 0, idx);
+    expect_yield(idx, 40);
+    // The forward finds the line out of its hold and takes it, and a new attempt follows
+    takes = pfwd_takes;
+    act_lkp = 1;
+    act_lkp_line = line;
+    act_lkp_set = set_index(line);
+    act_lkp_pfwd = 1;
+    wait_request(line, 0, 40, when);
+    if (pfwd_takes != takes + 1) begin
+      fail("the persistent forward found the line held");
+    end
+    give_state(idx, 1, 1);
+    wait_retired(idx, 300);
+    set_winner(lower, 0, '0);
+
+    $display("mshr: yield, the winner leaves before it takes the line");
+    line = random_line();
+    set_winner(lower, 1, line);
+    restarts_before = restarts;
+    yield_setup(line, 0, idx);
+    expect_yield(idx, 40);
+    set_winner(lower, 0, '0);
+    wait_retired(idx, 100);
+    if (model[idx].holds != 2 || restarts != restarts_before) begin
+      fail($sformatf(
+           "%0d holds and %0d new attempts after the winner left",
+           model[idx].holds,
+           restarts - restarts_before
+           ));
+    end
+
+    $display("mshr: yield, a higher slice is the winner while this slice has no entry");
+    line = random_line();
+    set_winner(higher, 1, line);
+    yield_setup(line, 0, idx);
+    expect_yield(idx, 30);
+    set_winner(higher, 0, '0);
+    wait_retired(idx, 100);
+
+    $display("mshr: yield, this slice is the winner ahead of a higher slice");
+    line = random_line();
+    set_winner(int'(Self), 1, line);
+    set_winner(higher, 1, line);
+    yield_setup(line, 0, idx);
+    wait_retired(idx, 40);
+    if (model[idx].holds != 2) begin
+      fail("entry did not hold its line again while this slice is the winner");
+    end
+    set_winner(int'(Self), 0, '0);
+    set_winner(higher, 0, '0);
+
+    $display("mshr: yield, a lower slice is the winner of another line");
+    line = random_line();
+    set_winner(lower, 1, line ^ line_t'(1));
+    yield_setup(line, 0, idx);
+    wait_retired(idx, 40);
+    if (model[idx].holds != 2) begin
+      fail("entry yielded to the winner of another line");
+    end
+    set_winner(lower, 0, '0);
+
+    $display("mshr: yield, the winner arrives during the hold");
+    line = random_line();
+    do_alloc(line, NEED_READ, 0, 1, idx);
+    step();
+    force_stay_slot = 0;
+    force_stays = 1;
+    give_state(idx, 1, 1);
+    while (model[idx].holds == 0) begin
+      step();
+    end
+    set_winner(lower, 1, line);
+    while (model[idx].step != HS_NONE) begin
+      step();
+    end
+    expect_yield(idx, 30);
+    set_winner(lower, 0, '0);
+    wait_retired(idx, 100);
+
+    if (TargetsPerMshr > 3) begin
+      $display("mshr: yield, targets after a stayed one wait for it");
+      line = random_line();
+      yield_setup(line, 2, idx);
+      if (!model[idx].served[0] || !model[idx].served[1]) begin
+        fail("targets ahead of the stayed one were not served");
+      end
+      wait_retired(idx, 100);
+    end
+    force_stays = 0;
+  endtask
+
   // Random traffic on every port
   task automatic test_random(int cycles);
     int pick;
+    int slice;
     int live_count;
     line_t pool[24];
     for (int i = 0; i < 24; i++) begin
@@ -1622,6 +1879,25 @@ module bhr_mshr_tb;
         act_lkp_store = ($urandom_range(0, 15) == 0);
         act_lkp_bypass = ($urandom_range(0, 3) == 0);
       end
+      // Other slices activate and deactivate persistent requests, mostly on busy lines
+      if ($urandom_range(0, 149) == 0) begin
+        slice = $urandom_range(0, NumSlices - 1);
+        pick  = $urandom_range(0, NumMshrs - 1);
+        if (slice != int'(Self)) begin
+          set_winner(slice, !pt_table[slice].valid,
+                     model[pick].live ? model[pick].line : pool[$urandom_range(0, 23)]);
+        end
+      end
+      // Persistent forwards look for lines whose winner is another slice
+      pick = $urandom_range(0, NumMshrs - 1);
+      if (model[pick].live && !act_lkp && $urandom_range(0, 2) == 0) begin
+        if (other_winner(model[pick].line)) begin
+          act_lkp = 1;
+          act_lkp_line = model[pick].line;
+          act_lkp_set = model[pick].set;
+          act_lkp_pfwd = 1;
+        end
+      end
       pick = $urandom_range(0, NumMshrs - 1);
       if (model[pick].live && $urandom_range(0, 9) == 0) begin
         case ($urandom_range(
@@ -1656,6 +1932,8 @@ module bhr_mshr_tb;
         endcase
       end
       step();
+      yields_seen += $countones(dut.yielding & ~yielding_prev);
+      yielding_prev = dut.yielding;
       if (c % 5000 == 0) begin
         live_count = 0;
         foreach (model[i]) begin
@@ -1669,7 +1947,18 @@ module bhr_mshr_tb;
     hold_ready_pct = 100;
     treq_ready_pct = 100;
     pers_ready_pct = 100;
+    // Other slices' requests end, so every yielding entry can finish
+    for (int i = 0; i < NumSlices; i++) begin
+      if (i != int'(Self)) begin
+        set_winner(i, 0, '0);
+      end
+    end
     settle(20000);
+    $display("mshr: %0d yields to another winner, %0d lines taken by forwards", yields_seen,
+             pfwd_takes);
+    if (yields_seen == 0 || pfwd_takes == 0) begin
+      fail("random traffic never yielded a line to another winner");
+    end
   endtask
 
   // Allocation, lookup and retirement in the same cycles
@@ -1747,6 +2036,13 @@ module bhr_mshr_tb;
     pers_ready_pct = 100;
     serve_pct = 100;
     park_delay_max = 6;
+    pt_table = '0;
+    force_stay_slot = -1;
+    force_stays = 0;
+    yields_seen = 0;
+    yielding_prev = '0;
+    pfwd_takes = 0;
+    winner_checks = 0;
     foreach (model[i]) begin
       model[i].live = 0;
     end
@@ -1762,6 +2058,7 @@ module bhr_mshr_tb;
       "timing": test_timing();
       "hold": test_hold();
       "cam": test_cam();
+      "yield": test_yield();
       default: test_random(60000);
     endcase
     run(20);
@@ -1772,6 +2069,7 @@ module bhr_mshr_tb;
     $display(
         "mshr: %0d requests, %0d retries timed (%0d exact), %0d grants, %0d error holds, %0d new attempts",
         presentations, retries_checked, exact_checks, pers_grants, error_holds, restarts);
+    $display("mshr: %0d later holds checked against the winner", winner_checks);
     if (allocs == 0 || retires != allocs) begin
       fail($sformatf("%0d allocations against %0d retirements", allocs, retires));
     end

@@ -89,11 +89,12 @@ FORMAL_JOBS := $(wildcard dv/formal/*.sby)
 formal:
 	$(call need,sby)
 	@[[ -n "$(FORMAL_JOBS)" ]] || { echo "formal: not built yet (no dv/formal/*.sby)"; exit 1; }
-	@for job in $(FORMAL_JOBS); do \
+	@failed=""; for job in $(FORMAL_JOBS); do \
 	  echo "formal: $$job"; \
-	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || exit 1; \
-	done
-	@echo "formal: all $(words $(FORMAL_JOBS)) jobs passed"
+	  sby -f -d $(BUILD)/formal/$$(basename $$job .sby) $$job || failed="$$failed $$job"; \
+	done; \
+	if [[ -n "$$failed" ]]; then echo "formal: failed:$$failed"; exit 1; fi; \
+	echo "formal: all $(words $(FORMAL_JOBS)) jobs passed"
 
 # One-line faults applied to a copy of the tree
 mutants:

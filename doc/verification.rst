@@ -424,6 +424,129 @@ also cover properties on slice 0's ports, which Verilator counts with ``--covera
      - Token packets from memory, with the error flag, and dirty owner hand-offs
      - ``sys_random_*``, ``sys_dr6``
 
+Formal proofs
+-------------
+
+The token protocol is proved with SymbiYosys at the formal size (``+define+BHR_CFG_FORMAL``):
+three slices, T = 3 tokens, one set of two ways and two MSHRs a slice. The harness,
+``dv/formal/bhr_formal_top.sv``, joins three ``bhr_l2_slice`` instances on both rings. One
+register stage sits on every ring class between slice 2 and slice 0, so each ring is four cycles
+round and response slot pairs keep their phase. Around the slices it places:
+
+* A crossbar driver per slice that issues loads, stores and atomics to two lines chosen freely
+  each cycle (line ``0x41``, homed at slice 0, and line ``0x20``, homed at slice 2, both in the
+  single set), with any scope and sector, and holds responses off for up to 2 cycles.
+* An abstract memory with one AXI port per slice. It keeps each line's metadata (count and owner)
+  as the memory contract states. A read takes the tokens when its address is accepted, a write
+  adds them when its last beat is accepted, and every handshake can be held off for up to 2
+  cycles.
+* A register write of TIMEOUT (1 to 4 cycles, free) and BACKOFF (mask 0 or 1, free) before
+  memory-ready rises, so requests time out and become persistent within the depth.
+
+Counters bound into the units sum, for each line, the tokens and owner bits held in every tag
+array, in pipeline operations between ejection and their tag write, in the P4 pushes, in every
+response queue of the ring stop (reply, home and eviction sources, and the three ejection queues
+of each agent), in the home agent's return and reply registers and its write entries, at the
+tail flit of each packet on the rings, in the memory's reads and writes in flight and in the
+memory's metadata. A further check ties the counted copy of each tag array to what the array
+returns on a read.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 48 10 14 12
+
+   * - Job
+     - Property
+     - Depth
+     - Run time
+     - Result
+   * - ``tokens``
+     - Each line's tokens sum to T on every cycle. The counted copies of the tag arrays and
+       response queues match what those return.
+     - 16
+     - 10 min
+     - pass (also to 17)
+   * - ``owner``
+     - Each line has exactly one owner token on every cycle.
+     - 16
+     - 8 min
+     - pass
+   * - ``writer``
+     - A store drain or atomic writes the data array only while its way holds all T tokens, the
+       owner token and valid data for the line.
+     - 16
+     - 7 min
+     - pass (also to 20)
+   * - ``progress``
+     - A slice's PACT and PDEACT each leave within 16 cycles, and its persistent request ends
+       within 450 cycles of its grant.
+     - 16
+     - 7 min
+     - pass, vacuous
+   * - ``cover``
+     - Reachability: memory gives up a line's tokens, each slice writes the data array, and each
+       slice's persistent request starts and ends.
+     - 16
+     - 6 min
+     - fail, nothing reached
+
+Every job is a bounded model check (smtbmc with Bitwuzla): a pass means that no trace of up to
+that many cycles from reset violates the property. Run times were measured on 2 cores with two
+or three jobs sharing them, and include 3 to 4 minutes to build the model. You run every job
+with ``make formal``.
+
+The depth is the main limit of these proofs. A clean miss takes about 20 cycles from reset to
+the memory take (5 cycles of register set-up, then the front end, the pipeline, the request ring
+and the home agent's lookup) and its first fill comes later still. The ``cover`` job shows that no
+take, data write or persistent request happens within 16 cycles, so at this depth the token
+properties are checked only while every token is still at memory, and the progress properties
+check nothing. Depth costs grow quickly: steps 17 to 20 of the ``writer`` job took 8 minutes
+more than the first 16. The properties are exercised in depth by the simulation of the same harness below.
+
+Persistent bound
+~~~~~~~~~~~~~~~~
+
+A persistent request is served in at most about 150 cycles once it is the winner. Its PACT
+reaches every table within 17 cycles (an injection wait of at most 8 + 2 + 4 cycles on a
+four-cycle ring, then two hops). Each holder finishes a hold of at most 14 passes and forwards
+its tokens in a PFWD pass, and waits at most one ring round for a credit and 14 cycles to
+inject, about 80 cycles in all. The home agent takes memory's tokens in parallel in about 50
+cycles. The winner then holds the line for at most 14 passes and sends PDEACT within 16 cycles.
+A slice can wait behind the two lower-numbered slices, each served once on the line because a
+completed request marks the waiting entries, so the bound is 3 x 150 = 450 cycles. Simulation of
+the same harness saw at most 219 cycles.
+
+The bound exceeds the depth that the proof reaches, so the ``progress`` job cannot fail at its
+depth. The bound is checked by the concurrent assertion in simulation, where the longest
+persistent request seen in four runs of 20,000 cycles took 219 cycles.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Data. The data RAMs (data array, packet data halves, write-combining data, AXI beat buffers)
+  are cut, so their read data is free. Response data is cleared on every ring link, memory
+  returns zero data and drops write data, and crossbar data lanes are zero. No property reads
+  data.
+* Each job keeps only the logic in the cone of its own checks.
+* The RTL's own assertions are compiled out (``BHR_NO_ASSERT``), because the proof flow reads
+  only immediate assertions and one-expression ``assert property``. They run in simulation.
+* All three slices request both lines, which is more traffic than the crossbar rule allows
+  (slices 0 and 2 only).
+* Memory errors, releases and acquires, timeouts above 4 cycles, and stalls longer than 2 cycles.
+* Any state more than 16 cycles from reset (see above). Registers without reset start free.
+* The counters bound into the units name internal registers (the pipeline stages, the home
+  agent's return register and take entries, the write entries and the persistent table's own
+  state), so they must follow changes to those units.
+
+Simulation of the same properties
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/formal/bhr_formal_tb.sv`` runs the same harness under random traffic, with each property
+written as a concurrent assertion (``dv/formal/bhr_formal_sva.sv``). Four tests in
+``dv/formal/tests.list`` run 20,000 cycles of traffic and then drain. A test fails on any
+property, on a request left unanswered or a persistent request left open at the end, or when no
+crossbar response comes for 4,000 cycles while requests are open.
+
 Known failures
 --------------
 

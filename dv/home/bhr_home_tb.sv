@@ -412,6 +412,12 @@ module bhr_home_tb;
       fail("MEMWAIT not marked as memory's");
     end
     if (header.kind == RSP_MEMWAIT) begin
+      // A MEMWAIT precedes its read, so it can carry neither tokens nor the read's error
+      if ((header.count != 0) || header.owner || header.dirty || header.has_data
+          || header.error) begin
+        fail($sformatf("MEMWAIT to %0d carries count %0d owner %0d data %0d error %0d",
+                       header.dest, header.count, header.owner, header.has_data, header.error));
+      end
       memwaits[dest_key] = memwaits.exists(dest_key) ? memwaits[dest_key] + 1 : 1;
       return;
     end

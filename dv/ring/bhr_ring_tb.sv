@@ -28,6 +28,8 @@ module bhr_ring_tb;
 
   // Injection bound stated by the ring stop: wait bound + (N - 1) + ring latency
   localparam int unsigned WaitBound = 8;
+  // Cycles from a push into an empty reply queue to its head flit on the output register
+  localparam int unsigned ReplyQueueLatency = 1;
 
   // ---------------------------------------------------------------------------------------------
   // Test settings
@@ -575,6 +577,13 @@ module bhr_ring_tb;
       return $urandom_range(0, 99) < ready_pct;
     endfunction
 
+    // Check the local ports in reset, where memory ready may still be high
+    always @(posedge clk) begin
+      if (!rst_n && (treq_ready || preq_ready || crsv_ready || hrsv_ready || evq_rsv_ready)) begin
+        fail($sformatf("slice %0d: a local port is ready in reset", s));
+      end
+    end
+
     always @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         treq_valid <= 1'b0;
@@ -833,7 +842,11 @@ module bhr_ring_tb;
           && (cw_rsp_out[0].hdr.line == rsp_line)) begin
         rsp_waiting = 1'b0;
         rsp_count++;
-        rsp_max_wait = (now - rsp_issue - 3 > rsp_max_wait) ? now - rsp_issue - 3 : rsp_max_wait;
+        if (now - rsp_issue < ReplyQueueLatency) begin
+          fail($sformatf("reply left %0d cycles after its push", now - rsp_issue));
+        end else if (now - rsp_issue - ReplyQueueLatency > rsp_max_wait) begin
+          rsp_max_wait = now - rsp_issue - ReplyQueueLatency;
+        end
       end
     end
   end

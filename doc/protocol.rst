@@ -512,9 +512,13 @@ Pipeline rules
 The slice pipeline reads protocol state at P1 and writes it at P3, so the
 following rules keep a later operation from acting on a stale view:
 
-* P0 holds an operation while an operation for the same set is in P1, P2 or
-  P3. The match vectors registered at P1 therefore always include the tag,
-  MSHR and write-combining updates of every older operation.
+* An operation at P2 sees the effect of every older operation. The tag array
+  forwards the tag writes of the one to three operations ahead of it. The
+  MSHR file, write-combining buffer, persistent table and park list fold the
+  P2 updates of older operations into the match vectors they register at P1.
+  P0 holds an operation behind a read-merge-write of its line until the write
+  is done. The pipeline model checks a simpler form of this rule, in which P0
+  holds an operation while one for the same set is in P1, P2 or P3.
 * The first target of a read MSHR is answered from the arriving fill only
   when the write-combining buffer has no entry for the line. Otherwise it is
   answered through P4, which merges the buffered bytes (see CE-5).

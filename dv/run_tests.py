@@ -69,7 +69,7 @@ def flatten(filelist, base, out):
     return out
 
 
-VERILATOR_BUILD = ("verilator --binary --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint "
+VERILATOR_BUILD = ("verilator --binary --build-jobs 0 --timing --assert --coverage-line --coverage-user -Wno-fatal -Wno-lint "
                    "-Wno-style -f files.f --top-module {top} -Mdir obj -o sim")
 VERILATOR_RUN = "{binary} +verilator+seed+{seed} {plusargs}"
 

@@ -195,7 +195,6 @@ module bhr_frontend
   logic side_from_ans;
 
   // Pipeline responses in reserved slots
-  xbar_rsp_t rsp_q[RspSlots];
   logic [RspPtrW-1:0] rsp_head_q;
   logic [RspPtrW-1:0] rsp_tail_q;
   logic [RspCntW-1:0] rsp_cnt_q;
@@ -203,6 +202,11 @@ module bhr_frontend
   logic rsp_push;
   logic rsp_pop;
   logic rsp_direct;
+  logic rsp_ready_q;
+  logic rsp_next_stored;
+  logic rsp_read;
+  logic [RspPtrW-1:0] rsp_read_addr;
+  xbar_rsp_t rsp_head;
 
   // Response arbitration and output register
   logic [NumRspSrc-1:0] arb_req;
@@ -492,13 +496,22 @@ module bhr_frontend
   assign rsp_pop = arb_gnt[RSP_PIPE] && !rsp_direct;
   assign rsp_push = prsp_valid_i && !(rsp_direct && arb_gnt[RSP_PIPE]);
 
+  // Keep the head slot on the RAM output. The next head is read only once it was written in an
+  // earlier cycle, so the read never meets the write of the same slot. A response that fills an
+  // empty queue can leave two cycles later, one more than a bypassed response.
+  assign rsp_next_stored = (rsp_cnt_q > RspCntW'(rsp_pop));
+  assign rsp_read = (rsp_pop || !rsp_ready_q) && rsp_next_stored;
+  assign rsp_read_addr = rsp_head_q + RspPtrW'(rsp_pop);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rsp_head_q <= '0;
-      rsp_tail_q <= '0;
-      rsp_cnt_q  <= '0;
-      rsv_cnt_q  <= '0;
+      rsp_head_q  <= '0;
+      rsp_tail_q  <= '0;
+      rsp_cnt_q   <= '0;
+      rsv_cnt_q   <= '0;
+      rsp_ready_q <= 1'b0;
     end else begin
+      rsp_ready_q <= rsp_read || (rsp_ready_q && !rsp_pop);
       if (rsp_push) begin
         rsp_tail_q <= rsp_tail_q + 1'b1;
       end
@@ -511,16 +524,23 @@ module bhr_frontend
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (rsp_push) begin
-      rsp_q[rsp_tail_q] <= prsp_i;
-    end
-  end
+  bhr_ram_1r1w #(
+      .Depth(RspSlots),
+      .Width($bits(xbar_rsp_t))
+  ) u_rsp_ram (
+      .clk_i  (clk_i),
+      .re_i   (rsp_read),
+      .raddr_i(rsp_read_addr),
+      .rdata_o(rsp_head),
+      .we_i   (rsp_push),
+      .waddr_i(rsp_tail_q),
+      .wdata_i(prsp_i)
+  );
 
   // Round-robin arbiter over side answers, pipeline responses and buffer acks
   assign out_load = !out_valid_q || xbar_rsp_ready_i;
   assign arb_req[RSP_SIDE] = side_cand_valid;
-  assign arb_req[RSP_PIPE] = !rsp_direct || prsp_valid_i;
+  assign arb_req[RSP_PIPE] = rsp_direct ? prsp_valid_i : rsp_ready_q;
   assign arb_req[RSP_WACK] = wack_valid_i;
 
   always_comb begin
@@ -560,7 +580,7 @@ module bhr_frontend
       out_d.op = side_cand.op;
       out_d.error = side_cand.error;
     end else if (arb_gnt[RSP_PIPE]) begin
-      out_d = rsp_direct ? prsp_i : rsp_q[rsp_head_q];
+      out_d = rsp_direct ? prsp_i : rsp_head;
     end else if (arb_gnt[RSP_WACK]) begin
       out_d = wack_i;
     end
@@ -595,6 +615,10 @@ module bhr_frontend
   `BHR_ASSERT(fe_rsv_when_avail, !rslot_rsv_i || rslot_avail_o, clk_i, rst_ni)
   `BHR_ASSERT(fe_rsp_reserved, (int'(rsv_cnt_q) >= int'(prsp_valid_i) + int'(rslot_cancel_i)),
               clk_i, rst_ni)
+  `BHR_ASSERT(fe_rsp_no_overflow, !rsp_push || (int'(rsp_cnt_q) < int'(RspSlots)), clk_i, rst_ni)
+  `BHR_ASSERT(fe_rsp_pop_ready, !rsp_pop || rsp_ready_q, clk_i, rst_ni)
+  `BHR_ASSERT(fe_rsp_read_written, !(rsp_read && rsp_push && (rsp_read_addr == rsp_tail_q)), clk_i,
+              rst_ni)
   `BHR_ASSERT(
       fe_side_no_overflow,
       int'(side_cnt_q) + int'(side_ans_push) + int'(side_new_push) - int'(side_pop) <= int'(SideDepth),

@@ -58,7 +58,7 @@ module bhr_mshr_entry
 
     // State for the file
     output logic free_o,
-    output logic free_next_o,
+    output logic free_soon_o,
     output logic live_o,
     output logic retiring_o,
     output logic in_hold_o,
@@ -384,7 +384,8 @@ module bhr_mshr_entry
   end
 
   assign free_o = (phase_q == PH_IDLE);
-  assign free_next_o = ((phase_q == PH_IDLE) && !alloc_i) || ((phase_q == PH_COOL) && (cool_q == '0));
+  // Leave the allocation out of the next free state, so the file's free search never waits for it
+  assign free_soon_o = (phase_q == PH_IDLE) || ((phase_q == PH_COOL) && (cool_q == '0));
   assign live_o = (phase_q != PH_IDLE) && (phase_q != PH_COOL);
   assign retiring_o = (phase_q == PH_RETIRE);
   assign in_hold_o = (phase_q == PH_HOLDQ) || (phase_q == PH_HOLD);

@@ -121,6 +121,31 @@ module bhr_mshr_file
   typedef logic [TicketW-1:0] ticket_t;
   typedef logic [TargetAddrW-1:0] target_addr_t;
 
+  typedef struct packed {
+    logic      found;
+    mshr_idx_t idx;
+  } free_pick_t;
+
+  // Find the lowest set bit in a tree of two-way picks, one level per index bit
+  localparam int unsigned SearchW = 1 << MshrIdxW;
+
+  function automatic free_pick_t lowest_free(input mshr_mask_t mask);
+    logic [SearchW-1:0] found;
+    mshr_idx_t idx[SearchW];
+    found = '0;
+    found[NumMshrs-1:0] = mask;
+    for (int unsigned leaf = 0; leaf < SearchW; leaf++) begin
+      idx[leaf] = mshr_idx_t'(leaf);
+    end
+    for (int unsigned width = SearchW >> 1; width >= 1; width >>= 1) begin
+      for (int unsigned node = 0; node < width; node++) begin
+        idx[node]   = found[2*node] ? idx[2*node] : idx[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return '{found: found[0], idx: idx[0]};
+  endfunction
+
   // Time base and random source
   time_t now_q;
   logic [LfsrW-1:0] lfsr;
@@ -128,7 +153,7 @@ module bhr_mshr_file
   // Entry state
   mshr_mask_t alloc_this;
   mshr_mask_t free;
-  mshr_mask_t free_next;
+  mshr_mask_t free_soon;
   mshr_mask_t live;
   mshr_mask_t retiring;
   mshr_mask_t in_hold;
@@ -159,6 +184,9 @@ module bhr_mshr_file
   slice_id_t pred_holder_q[NumMshrs];
 
   // Free list
+  mshr_mask_t free_taken;
+  free_pick_t free_kept_pick;
+  free_pick_t free_taken_pick;
   logic free_avail_q;
   mshr_idx_t free_idx_q;
   logic alloc_pred_q;
@@ -314,7 +342,7 @@ module bhr_mshr_file
         .decision_i(eng_decision),
         .resume_i(eng_resume && (eng_idx == mshr_idx_t'(e))),
         .free_o(free[e]),
-        .free_next_o(free_next[e]),
+        .free_soon_o(free_soon[e]),
         .live_o(live[e]),
         .retiring_o(retiring[e]),
         .in_hold_o(in_hold[e]),
@@ -386,21 +414,24 @@ module bhr_mshr_file
   end
 
   assign pred_lkp_valid_o = alloc_valid_i && !alloc_escalate_i;
-  assign pred_lkp_line_o  = alloc_line_i;
+  assign pred_lkp_line_o = alloc_line_i;
 
-  // Free list: the lowest free entry, chosen a cycle ahead from the next free mask
+  // Free list: the lowest free entry, chosen a cycle ahead. Only the offered entry can be
+  // allocated, so both outcomes are searched before the allocation is known and it only selects.
+  assign free_taken = free_soon & ~(mshr_mask_t'(1) << free_idx_q);
+  assign free_kept_pick = lowest_free(free_soon);
+  assign free_taken_pick = lowest_free(free_taken);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       free_avail_q <= 1'b0;
       free_idx_q   <= '0;
+    end else if (alloc_valid_i) begin
+      free_avail_q <= free_taken_pick.found;
+      free_idx_q   <= free_taken_pick.idx;
     end else begin
-      free_avail_q <= (free_next != '0);
-      free_idx_q   <= '0;
-      for (int e = NumMshrs - 1; e >= 0; e--) begin
-        if (free_next[e]) begin
-          free_idx_q <= mshr_idx_t'(e);
-        end
-      end
+      free_avail_q <= free_kept_pick.found;
+      free_idx_q   <= free_kept_pick.idx;
     end
   end
 
@@ -741,6 +772,7 @@ module bhr_mshr_file
                                             retire_valid_o, treq_valid_o, pers_req_valid_o,
                                             pers_done_o, lkp_first_valid_o}, clk_i, rst_ni)
   `BHR_ASSERT_KNOWN(view_known, {lkp_view_o.hit, lkp_busy_ways_o}, clk_i, rst_ni)
+  `BHR_ASSERT(offer_is_free, !free_avail_q || free[free_idx_q], clk_i, rst_ni)
   `BHR_ASSERT(alloc_needs_free, !alloc_valid_i || (free_avail_o && free[free_idx_q]), clk_i, rst_ni)
   `BHR_ASSERT(one_target_write, !(alloc_valid_i && tgt_valid_i), clk_i, rst_ni)
   `BHR_ASSERT(target_into_live, !tgt_valid_i || live[tgt_idx_i], clk_i, rst_ni)

@@ -40,6 +40,9 @@ module bhr_ring_eject
   assign ring_flit[0]  = cw_flit_i;
   assign ring_flit[1]  = ccw_flit_i;
 
+  logic     [1:0] direct_cand;
+  rsp_pkt_t       direct_pkt [2];
+
   // Fill ring queues one half per flit
   for (genvar path = 0; path < 2; path++) begin : g_ring
     localparam int unsigned Depth = (path == 0) ? CwDepth : CcwDepth;
@@ -52,6 +55,27 @@ module bhr_ring_eject
     assign half_we[0] = ring_valid[path] && !half_we[1];
     assign half_data[0] = ring_flit[path].data;
     assign half_data[1] = ring_flit[path].data;
+
+    // Offer a packet at its tail flit when it is the only one in its queue
+    sector_data_t head_data_q;
+
+    always_ff @(posedge clk_i) begin
+      if (ring_valid[path] && !ring_flit[path].last) begin
+        head_data_q <= ring_flit[path].data;
+      end
+    end
+
+    assign direct_cand[path] = ring_valid[path] && ring_flit[path].last && (count == '0);
+
+    always_comb begin
+      direct_pkt[path].hdr  = ring_flit[path].hdr;
+      direct_pkt[path].data = '0;
+      if (ring_flit[path].hdr.has_data) begin
+        direct_pkt[path].data = ring_flit[path].hdr.first_sector
+                              ? {head_data_q, ring_flit[path].data}
+                              : {ring_flit[path].data, head_data_q};
+      end
+    end
 
     bhr_ring_pkt_fifo #(
       .Depth(Depth)
@@ -88,12 +112,6 @@ module bhr_ring_eject
     `BHR_ASSERT(eject_tail_header,
                 !(ring_valid[path] && ring_flit[path].last) || (ring_flit[path].hdr == head_hdr_q),
                 clk_i, rst_ni)
-
-    // The count is only watched by the queue's own checks
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic unused_count;
-    assign unused_count = ^count;
-    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // Local queue takes whole packets
@@ -148,26 +166,52 @@ module bhr_ring_eject
     .valid_o (pick)
   );
 
-  assign select  = lock_q ? lock_index_q : index;
-  assign valid_o = lock_q || pick;
-  assign pkt_o   = queue_pkt[select];
+  // Offer a ring tail straight away when no queue has a packet ready
+  logic             direct;
+  logic [PathW-1:0] direct_index;
+  logic             copy_q;
+  rsp_pkt_t         copy_pkt_q;
+
+  assign direct       = (direct_cand != '0) && !lock_q && !pick;
+  assign direct_index = direct_cand[0] ? PathW'(0) : PathW'(1);
+
+  assign select  = lock_q ? lock_index_q : (pick ? index : direct_index);
+  assign valid_o = lock_q || pick || direct;
+
+  always_comb begin
+    pkt_o = queue_pkt[select];
+    if (lock_q && copy_q) begin
+      pkt_o = copy_pkt_q;
+    end else if (!lock_q && !pick) begin
+      pkt_o = direct_pkt[direct_index[0]];
+    end
+  end
 
   always_comb begin
     queue_pop = '0;
     queue_pop[select] = valid_o && ready_i;
   end
 
+  // Offer a direct packet not taken from a copy, because its queue reads it back two cycles later
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_q <= 1'b0;
       lock_index_q <= '0;
+      copy_q <= 1'b0;
     end else begin
       lock_q <= valid_o && !ready_i;
       lock_index_q <= select;
+      copy_q <= valid_o && !ready_i && (lock_q ? copy_q : direct);
     end
   end
 
-  `BHR_ASSERT(eject_lock_valid, !lock_q || queue_valid[lock_index_q], clk_i, rst_ni)
+  always_ff @(posedge clk_i) begin
+    if (direct) begin
+      copy_pkt_q <= direct_pkt[direct_index[0]];
+    end
+  end
+
+  `BHR_ASSERT(eject_lock_valid, !lock_q || copy_q || queue_valid[lock_index_q], clk_i, rst_ni)
   `BHR_ASSERT_HANDSHAKE(eject_handshake, valid_o, ready_i, pkt_o, clk_i, rst_ni)
 
 endmodule

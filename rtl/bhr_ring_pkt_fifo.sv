@@ -17,7 +17,7 @@ module bhr_ring_pkt_fifo
   input  logic         [       1:0] half_we_i,
   input  sector_data_t              half_data_i[2],
   input  logic                      commit_i,
-  // Head of queue
+  // Head of queue, which can be popped before it is read back, even as it commits
   input  logic                      pop_i,
   output logic                      valid_o,
   output rsp_pkt_t                  pkt_o,
@@ -103,7 +103,7 @@ module bhr_ring_pkt_fifo
   `BHR_ASSERT(pkt_fifo_no_overflow, !(commit_i && !pop_i) || (int'(count_q) < Depth), clk_i, rst_ni)
   `BHR_ASSERT(pkt_fifo_open_entry_free,
               !(hdr_we_i || (half_we_i != '0)) || (int'(count_q) < Depth) || pop_i, clk_i, rst_ni)
-  `BHR_ASSERT(pkt_fifo_no_underflow, !pop_i || valid_o, clk_i, rst_ni)
+  `BHR_ASSERT(pkt_fifo_no_underflow, !pop_i || (count_q != '0) || commit_i, clk_i, rst_ni)
   `BHR_ASSERT(pkt_fifo_loaded_count, !loaded_q || (count_q != '0), clk_i, rst_ni)
 
 endmodule

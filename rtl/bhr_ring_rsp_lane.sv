@@ -24,24 +24,25 @@ module bhr_ring_rsp_lane
   output logic      [Sources-1:0] src_pop_o
 );
 
-  ring_rsp_t               slot_q;
-  ring_rsp_t               slot_d;
-  logic                    stamp;
-  logic                    phase_q;
-  logic                    pair_head;
-  logic                    empty;
-  logic                    need;
-  logic                    inject;
-  logic                    allow;
-  slot_rsv_t               rsv_next;
-  logic      [Sources-1:0] grant;
-  logic      [   SrcW-1:0] grant_index;
-  logic                    grant_valid;
-  logic                    tail_q;
-  logic      [   SrcW-1:0] tail_src_q;
-  rsp_pkt_t                tail_pkt;
-  logic                    eject_head_q;
-  rsp_pkt_t                head_pkt;
+  ring_rsp_t                  slot_q;
+  ring_rsp_t                  slot_d;
+  logic                       stamp;
+  logic                       phase_q;
+  logic                       pair_head;
+  logic                       empty;
+  logic                       need;
+  logic                       inject;
+  logic                       allow;
+  slot_rsv_t                  rsv_next;
+  logic         [Sources-1:0] grant;
+  logic         [   SrcW-1:0] grant_index;
+  logic                       grant_valid;
+  logic                       tail_q;
+  logic         [   SrcW-1:0] tail_src_q;
+  rsp_hdr_t                   tail_hdr_q;
+  sector_data_t               tail_data_q;
+  logic                       eject_head_q;
+  rsp_pkt_t                   head_pkt;
 
   // Slice 0 stamps the pair phase on every slot it sends
   assign stamp = (slice_id_i == '0);
@@ -122,7 +123,18 @@ module bhr_ring_rsp_lane
   end
 
   assign head_pkt = src_pkt_i[grant_index];
-  assign tail_pkt = src_pkt_i[tail_src_q];
+
+  // Keep the tail half, because a packet offered in its push cycle is not yet readable in the queue
+  always_ff @(posedge clk_i) begin
+    if (inject) begin
+      tail_hdr_q  <= head_pkt.hdr;
+      tail_data_q <= '0;
+      if (head_pkt.hdr.has_data) begin
+        tail_data_q <= head_pkt.hdr.first_sector ? head_pkt.data[SectorBits-1:0]
+                                                 : head_pkt.data[LineBits-1:SectorBits];
+      end
+    end
+  end
 
   // Build the outgoing slot
   always_comb begin
@@ -133,12 +145,8 @@ module bhr_ring_rsp_lane
     if (tail_q) begin
       slot_d.valid = 1'b1;
       slot_d.last  = 1'b1;
-      slot_d.hdr   = tail_pkt.hdr;
-      slot_d.data  = '0;
-      if (tail_pkt.hdr.has_data) begin
-        slot_d.data = tail_pkt.hdr.first_sector ? tail_pkt.data[SectorBits-1:0]
-                                                : tail_pkt.data[LineBits-1:SectorBits];
-      end
+      slot_d.hdr   = tail_hdr_q;
+      slot_d.data  = tail_data_q;
     end else if (inject) begin
       slot_d.valid = 1'b1;
       slot_d.last  = 1'b0;

@@ -20,6 +20,7 @@ module bhr_ring_src_queue
   input  rsp_pkt_t push_i,
   // Head packet
   input  logic     pop_i,
+  input  logic     take_i,
   output logic     valid_o,
   output rsp_pkt_t pkt_o
 );
@@ -45,6 +46,13 @@ module bhr_ring_src_queue
   assign push_half[0] = push_i.data[SectorBits-1:0];
   assign push_half[1] = push_i.data[LineBits-1:SectorBits];
 
+  // Queue every packet, and offer it in its push cycle when the queue is empty
+  logic     fifo_valid;
+  rsp_pkt_t fifo_pkt;
+  logic     direct;
+  logic     copy_valid_q;
+  rsp_pkt_t copy_q;
+
   bhr_ring_pkt_fifo #(
     .Depth(Depth)
   ) u_fifo (
@@ -56,13 +64,37 @@ module bhr_ring_src_queue
     .half_data_i(push_half),
     .commit_i   (push_valid_i),
     .pop_i      (pop_i),
-    .valid_o    (valid_o),
-    .pkt_o      (pkt_o),
+    .valid_o    (fifo_valid),
+    .pkt_o      (fifo_pkt),
     .count_o    (count)
   );
+
+  // Keep a copy of an offered packet not taken while the queue reads it back
+  assign direct = push_valid_i && (count == '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_valid_q <= 1'b0;
+    end else if (direct && !take_i) begin
+      copy_valid_q <= 1'b1;
+    end else if (pop_i) begin
+      copy_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (direct && !take_i) begin
+      copy_q <= push_i;
+    end
+  end
+
+  assign valid_o = copy_valid_q || fifo_valid || direct;
+  assign pkt_o   = copy_valid_q ? copy_q : (fifo_valid ? fifo_pkt : push_i);
 
   `BHR_ASSERT(src_push_reserved,
               int'(reserved_q) + int'(take) >= int'(push_valid_i) + int'(cancel_i), clk_i, rst_ni)
   `BHR_ASSERT(src_room_bound, int'(reserved_q) + int'(count) <= Depth, clk_i, rst_ni)
+  `BHR_ASSERT(src_copy_queued, !copy_valid_q || (count != '0), clk_i, rst_ni)
+  `BHR_ASSERT(src_pop_offered, !pop_i || (count != '0) || direct, clk_i, rst_ni)
 
 endmodule

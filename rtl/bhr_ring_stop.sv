@@ -158,6 +158,10 @@ module bhr_ring_stop
   logic                           preq_take;
 
   logic                           tcw_valid;
+  logic                           tcw_fifo_valid;
+  logic                           tccw_fifo_valid;
+  ring_req_msg_t                  tcw_fifo_head;
+  ring_req_msg_t                  tccw_fifo_head;
   logic                           tccw_valid;
   logic                           tloc_valid;
   logic                           pcw_valid;
@@ -206,13 +210,17 @@ module bhr_ring_stop
   ) u_treq_cw (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .push_i (treq_take && (treq_cw.dest != '0)),
+    .push_i (treq_take && (treq_cw.dest != '0) && !(!tcw_fifo_valid && tcw_pop)),
     .data_i (treq_cw),
-    .pop_i  (tcw_pop),
-    .valid_o(tcw_valid),
-    .data_o (tcw_head),
+    .pop_i  (tcw_pop && tcw_fifo_valid),
+    .valid_o(tcw_fifo_valid),
+    .data_o (tcw_fifo_head),
     .count_o(tcw_count)
   );
+
+  // Offer a request through an empty part queue in its accept cycle
+  assign tcw_valid = tcw_fifo_valid || (treq_take && (treq_cw.dest != '0));
+  assign tcw_head = tcw_fifo_valid ? tcw_fifo_head : treq_cw;
 
   bhr_ring_fifo #(
     .T    (ring_req_msg_t),
@@ -220,13 +228,16 @@ module bhr_ring_stop
   ) u_treq_ccw (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .push_i (treq_take && (treq_ccw.dest != '0)),
+    .push_i (treq_take && (treq_ccw.dest != '0) && !(!tccw_fifo_valid && tccw_pop)),
     .data_i (treq_ccw),
-    .pop_i  (tccw_pop),
-    .valid_o(tccw_valid),
-    .data_o (tccw_head),
+    .pop_i  (tccw_pop && tccw_fifo_valid),
+    .valid_o(tccw_fifo_valid),
+    .data_o (tccw_fifo_head),
     .count_o(tccw_count)
   );
+
+  assign tccw_valid = tccw_fifo_valid || (treq_take && (treq_ccw.dest != '0));
+  assign tccw_head = tccw_fifo_valid ? tccw_fifo_head : treq_ccw;
 
   bhr_ring_fifo #(
     .T    (ring_req_msg_t),
@@ -450,6 +461,7 @@ module bhr_ring_stop
   logic     [Sources-1:0] src_valid;
   rsp_pkt_t               src_pkt         [Sources];
   logic     [Sources-1:0] src_pop;
+  logic     [Sources-1:0] src_take;
   logic                   reply_credit_ok;
   logic                   home_credit_ok;
   logic                   evict_credit_ok;
@@ -468,6 +480,7 @@ module bhr_ring_stop
     .push_valid_i(cpush_valid_i),
     .push_i      (cpush_i),
     .pop_i       (src_pop[SrcReply]),
+    .take_i      (src_take[SrcReply]),
     .valid_o     (src_valid[SrcReply]),
     .pkt_o       (src_pkt[SrcReply])
   );
@@ -484,6 +497,7 @@ module bhr_ring_stop
     .push_valid_i(hpush_valid_i),
     .push_i      (hpush_i),
     .pop_i       (src_pop[SrcHome]),
+    .take_i      (src_take[SrcHome]),
     .valid_o     (src_valid[SrcHome]),
     .pkt_o       (src_pkt[SrcHome])
   );
@@ -500,6 +514,7 @@ module bhr_ring_stop
     .push_valid_i(evq_push_valid_i),
     .push_i      (evq_push_i),
     .pop_i       (src_pop[SrcEvict]),
+    .take_i      (src_take[SrcEvict]),
     .valid_o     (src_valid[SrcEvict]),
     .pkt_o       (src_pkt[SrcEvict])
   );
@@ -596,6 +611,7 @@ module bhr_ring_stop
   end
 
   assign src_pop = cw_pop | ccw_pop | local_grant[AGENT_CACHE] | local_grant[AGENT_HOME];
+  assign src_take = cw_take | ccw_take | local_grant[AGENT_CACHE] | local_grant[AGENT_HOME];
   assign evict_take = cw_take[SrcEvict] || ccw_take[SrcEvict] || local_grant[AGENT_HOME][SrcEvict];
 
   // Ejection toward the cache and the home agent

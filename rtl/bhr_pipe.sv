@@ -919,9 +919,17 @@ module bhr_pipe
     end
   end
 
-  assign cpush_valid_o = p4_q.valid && p4_act_q.cpush;
-  assign cpush_o.hdr = p4_act_q.hdr;
-  assign cpush_o.data = p4_push_data;
+  // Push cache replies at P3, straight from the data array
+  assign cpush_valid_o = p3_q.valid && p3_act_q.cpush;
+
+  always_comb begin
+    cpush_o.hdr  = p3_act_q.hdr;
+    cpush_o.data = '0;
+    if (p3_act_q.hdr.has_data) begin
+      cpush_o.data = p3_act_q.push_payload ? p3_payload_q : p3_array;
+    end
+  end
+
   assign evq_push_valid_o = p4_q.valid && p4_act_q.evict;
   assign evq_push_o.hdr = p4_act_q.hdr;
   assign evq_push_o.data = p4_push_data;
@@ -951,11 +959,11 @@ module bhr_pipe
               rst_ni)
   `BHR_ASSERT(evq_settled, !(p2_q.valid && p2_q.evq) || (p2_act.evict ^ evq_cancel_o), clk_i,
               rst_ni)
-  `BHR_ASSERT(crsv_push_kept, !(p4_q.valid && p4_q.crsv) || (cpush_valid_o == p4_act_q.cpush),
+  `BHR_ASSERT(crsv_push_kept, !(p3_q.valid && p3_q.crsv) || (cpush_valid_o == p3_act_q.cpush),
               clk_i, rst_ni)
   `BHR_ASSERT(evq_push_kept, !(p4_q.valid && p4_q.evq) || (evq_push_valid_o == p4_act_q.evict),
               clk_i, rst_ni)
-  `BHR_ASSERT(crsv_used_once, !cpush_valid_o || p4_q.crsv, clk_i, rst_ni)
+  `BHR_ASSERT(crsv_used_once, !cpush_valid_o || p3_q.crsv, clk_i, rst_ni)
   `BHR_ASSERT(evq_used_once, !evq_push_valid_o || p4_q.evq, clk_i, rst_ni)
   `BHR_ASSERT(rslot_reserved_when_free, !rslot_rsv_o || rslot_avail_i, clk_i, rst_ni)
   `BHR_ASSERT(crsv_reserved_when_ready, !crsv_valid_o || crsv_ready_i, clk_i, rst_ni)

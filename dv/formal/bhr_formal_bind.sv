@@ -35,8 +35,6 @@ bind bhr_pipe bhr_formal_pipe_acct u_formal_acct (
   .stage_rsp_i     ({(p3_q.src == SRC_RSP) && !p3_q.replay, (p2_q.src == SRC_RSP) && !p2_q.replay,
                      (p1_q.src == SRC_RSP) && !p1_q.replay}),
   .stage_hdr_i     ({p3_q.rsp, p2_q.rsp, p1_q.rsp}),
-  .cpush_valid_i   (cpush_valid_o),
-  .cpush_hdr_i     (cpush_o.hdr),
   .evq_push_valid_i(evq_push_valid_o),
   .evq_push_hdr_i  (evq_push_o.hdr),
   .write_valid_i   (p4_q.valid && p4_act_q.rmw_write),

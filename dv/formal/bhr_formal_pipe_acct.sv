@@ -1,6 +1,8 @@
 // Token count of the pipeline
 
-// Tokens carried by pipeline operations between ejection and the tag write, and pushes at P4
+// Tokens carried by pipeline operations between ejection and the tag write, and evictions pushed at
+// P4. A cache reply pushed at P3 enters its queue at the edge that writes the tag, so it is not
+// counted here.
 module bhr_formal_pipe_acct
   import bhr_pkg::*;
   import bhr_formal_pkg::*;
@@ -8,8 +10,6 @@ module bhr_formal_pipe_acct
   input  logic       [2:0] stage_valid_i,
   input  logic       [2:0] stage_rsp_i,
   input  rsp_hdr_t [2:0]   stage_hdr_i,
-  input  logic             cpush_valid_i,
-  input  rsp_hdr_t         cpush_hdr_i,
   input  logic             evq_push_valid_i,
   input  rsp_hdr_t         evq_push_hdr_i,
   input  logic             write_valid_i,
@@ -35,10 +35,6 @@ module bhr_formal_pipe_acct
           tokens_o[index] += hdr_tokens(stage_hdr_i[stage], index);
           owners_o[index] += hdr_owner(stage_hdr_i[stage], index);
         end
-      end
-      if (cpush_valid_i) begin
-        tokens_o[index] += hdr_tokens(cpush_hdr_i, index);
-        owners_o[index] += hdr_owner(cpush_hdr_i, index);
       end
       if (evq_push_valid_i) begin
         tokens_o[index] += hdr_tokens(evq_push_hdr_i, index);

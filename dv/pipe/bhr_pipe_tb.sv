@@ -10,6 +10,7 @@ module bhr_pipe_tb;
   localparam int RespSlots = 4;
   localparam int AckMax = 4;
   localparam int MaxAge = 30000;
+  localparam int ReplyStage = 3;
   localparam int PhaseWait = 0;
   localparam int PhaseTargets = 1;
   localparam int PhasePark = 2;

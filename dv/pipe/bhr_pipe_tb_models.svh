@@ -859,7 +859,7 @@ task automatic handle_outputs();
     take_tokens(s.cpush, 1'b0);
     idx = -1;
     foreach (snp_pending[i]) begin
-      if (snp_pending_at[i] == now - 4) idx = i;
+      if (snp_pending_at[i] == now - ReplyStage) idx = i;
     end
     if (idx >= 0) begin
       if (snp_pending[idx].line != s.cpush.hdr.line || snp_pending[idx].requester != s.cpush.hdr.dest) begin
@@ -873,17 +873,17 @@ task automatic handle_outputs();
       if (s.cpush.hdr.first_sector != snp_pending[idx].sector)
         fail("reply not requested half first");
       n_snoop_reply++;
-    end else if (!(pfwd_due(now - 4) && s.cpush.hdr.dest == slice_id_t'(5))) begin
+    end else if (!(pfwd_due(now - ReplyStage) && s.cpush.hdr.dest == slice_id_t'(5))) begin
       fail("cache reply that no snoop or forward asked for");
     end else begin
       n_pfwd_reply++;
     end
   end
-  while (snp_pending_at.size() > 0 && snp_pending_at[0] <= now - 4) begin
+  while (snp_pending_at.size() > 0 && snp_pending_at[0] <= now - ReplyStage) begin
     void'(snp_pending.pop_front());
     void'(snp_pending_at.pop_front());
   end
-  while (pfwd_at.size() > 0 && pfwd_at[0] < now - 4) void'(pfwd_at.pop_front());
+  while (pfwd_at.size() > 0 && pfwd_at[0] < now - ReplyStage) void'(pfwd_at.pop_front());
   if (s.crsv_cancel) begin
     crsv_held--;
   end

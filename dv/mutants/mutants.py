@@ -17,6 +17,8 @@ HEADER = (
     "# the tree, never to the tree itself, and runs against the named test, which must fail.\n"
 )
 SEED = "bharuch-l2"
+# Status of a row proved equivalent, naming its job
+EQUIVALENT = re.compile(r"^equivalent \(eqy: (dv/mutants/equiv/[\w.-]+\.eqy)\)$")
 
 # Fixed list of fault operators, tried in this order
 OPERATORS = [
@@ -140,23 +142,50 @@ def draw(args):
     write_table(rows)
 
 
-def run_one(row, build, timeout):
-    tree = build / f"m{row['id']}"
-    shutil.rmtree(tree, ignore_errors=True)
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build"))
-
-    # Apply the fault at its line, or where the line has moved
+def apply_fault(tree, row):
+    """Apply the fault at its line, or where the line has moved; False if the line is gone."""
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         matches = [i for i, l in enumerate(lines) if l.strip() == row["old"]]
         if len(matches) != 1:
-            return "line gone"
+            return False
         index = matches[0]
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
+    return True
+
+
+def prove_one(row, build, timeout):
+    """Run the row's equivalence job with gold/ holding the tree and gate/ the faulty copy."""
+    folder = build / f"e{row['id']}"
+    shutil.rmtree(folder, ignore_errors=True)
+    for side in ("gold", "gate"):
+        shutil.copytree(ROOT / "rtl", folder / side / "rtl")
+        shutil.copytree(ROOT / "dv" / "mutants" / "equiv", folder / side / "dv" / "mutants" / "equiv")
+    if not apply_fault(folder / "gate", row):
+        return "line gone"
+    job = ROOT / EQUIVALENT.match(row["status"]).group(1)
+    try:
+        result = subprocess.run(["eqy", "-f", "-j", "4", "-d", "work", str(job)], cwd=folder,
+                                capture_output=True, text=True, timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return "proof time-out"
+    (folder / "eqy.log").write_text(result.stdout + result.stderr)
+    proved = result.returncode == 0 and (folder / "work" / "PASS").exists()
+    return "proved equivalent" if proved else "not proved"
+
+
+def run_one(row, build, timeout, proof_timeout):
+    if EQUIVALENT.match(row["status"]):
+        return prove_one(row, build, proof_timeout)
+    tree = build / f"m{row['id']}"
+    shutil.rmtree(tree, ignore_errors=True)
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns(".git", "build"))
+    if not apply_fault(tree, row):
+        return "line gone"
 
     # Build first, so that a build error never counts as a kill
     runner = ["python3", "dv/run_tests.py", "--tests", f"^{re.escape(row['test'])}$", "--all-must", "--jobs", "1"]
@@ -189,19 +218,20 @@ def run(args):
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, build, args.timeout): row for row in rows}
+        futures = {pool.submit(run_one, row, build, args.timeout, args.proof_timeout): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             results[row["id"]] = future.result()
             print(f"mutant {row['id']} {row['file']}:{row['line']} {row['test']}: {results[row['id']]}", flush=True)
 
-    # Summarize; a row marked waived or equivalent in the table may survive
+    # Summarize; a waived row may survive, and a row marked equivalent needs its proof
     print()
     for row in rows:
         print(f"{row['id']:>3}  {row['file']}:{row['line']:<5} {row['test']:<24} {results[row['id']]}")
     counts = {k: list(results.values()).count(k) for k in sorted(set(results.values()))}
     print(", ".join(f"{n} {k}" for k, n in counts.items()))
-    missed = [r for r in rows if results[r["id"]] != "killed" and not r["status"].startswith(("waived", "equivalent"))]
+    missed = [r for r in rows if results[r["id"]] not in ("killed", "proved equivalent")
+              and not r["status"].startswith("waived")]
     return 1 if missed else 0
 
 
@@ -217,6 +247,7 @@ def main():
     running.add_argument("--jobs", type=int, default=4)
     running.add_argument("--ids", default="", help="comma-separated mutant ids")
     running.add_argument("--timeout", type=int, default=600, help="seconds per mutant run")
+    running.add_argument("--proof-timeout", type=int, default=3600, help="seconds per equivalence job")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

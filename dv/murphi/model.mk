@@ -10,9 +10,24 @@ MODEL_TIME_LIMIT ?= 300
 
 MODEL_FLAGS := --quiet --threads $(MODEL_THREADS) --deadlock-detection stuck \
   --pack-state off --scalarset-schedules off
-MODEL_RUNS := token_protocol token_protocol_liveness slice_pipeline \
-  slice_pipeline_liveness filter_race bypass_stale
+MODEL_MESSAGE_RUNS := token_protocol_base token_protocol_evictions \
+  token_protocol_errors token_protocol_persistent token_protocol_mixed \
+  token_protocol_liveness filter_race
+MODEL_RUNS := $(MODEL_MESSAGE_RUNS) slice_pipeline slice_pipeline_liveness \
+  bypass_stale
 MODEL_STRIP := /^-- Liveness, checked on a smaller run/,$$d
+
+# Constants set in each message model run, on top of the defaults in the source
+MODEL_SET_token_protocol_base :=
+MODEL_SET_token_protocol_evictions := Evictions=true FilterEvictBudget=0
+MODEL_SET_token_protocol_errors := ReadErrors=true
+MODEL_SET_token_protocol_persistent := Persistent=true MissesEscalate=true \
+  TransientMisses=false Evictions=true ReadErrors=true
+MODEL_SET_token_protocol_mixed := Persistent=true MissesEscalate=true \
+  MaxAttempt=0 FilterEvictBudget=0
+MODEL_SET_token_protocol_liveness := $(MODEL_SET_token_protocol_persistent)
+MODEL_SET_filter_race := $(MODEL_SET_token_protocol_evictions) \
+  FilterWaitsForReturns=false
 
 .PHONY: model
 
@@ -39,7 +54,11 @@ model: $(addprefix $(MODEL_BUILD)/,$(MODEL_RUNS))
 	  fi; \
 	}; \
 	failed=0; \
-	run token_protocol "" || failed=1; \
+	run token_protocol_base "" || failed=1; \
+	run token_protocol_evictions "" || failed=1; \
+	run token_protocol_errors "" || failed=1; \
+	run token_protocol_persistent "" || failed=1; \
+	run token_protocol_mixed "" || failed=1; \
 	run token_protocol_liveness "" || failed=1; \
 	run slice_pipeline "" || failed=1; \
 	run slice_pipeline_liveness "" || failed=1; \
@@ -48,33 +67,33 @@ model: $(addprefix $(MODEL_BUILD)/,$(MODEL_RUNS))
 	if [ $$failed -ne 0 ]; then echo "model: FAILED"; exit 1; fi; \
 	echo "model: all runs passed"
 
-# Safety runs at full size, without the liveness properties
-$(MODEL_BUILD)/token_protocol.m: $(MODEL_DIR)/token_protocol.m
+# Message model runs, each with its constants set and checked. Only the
+# liveness run keeps the liveness properties.
+$(addprefix $(MODEL_BUILD)/,$(addsuffix .m,$(MODEL_MESSAGE_RUNS))): \
+  $(MODEL_BUILD)/%.m: $(MODEL_DIR)/token_protocol.m $(MODEL_DIR)/model.mk
 	@mkdir -p $(@D)
-	sed '$(MODEL_STRIP)' $< > $@
+	@set -e; \
+	script='$(if $(filter token_protocol_liveness,$*),,$(MODEL_STRIP))'; \
+	for setting in $(MODEL_SET_$*); do \
+	  script="$$script;s/^  $${setting%%=*}: .*;/  $${setting%%=*}: $${setting#*=};/"; \
+	done; \
+	sed -e "$$script" $< > $@; \
+	for setting in $(MODEL_SET_$*); do \
+	  grep -q "^  $${setting%%=*}: $${setting#*=};" $@ || \
+	    { echo "model: $* could not set $$setting"; rm -f $@; exit 1; }; \
+	done
 
+# Pipeline model: safety at full size, liveness on a smaller size
 $(MODEL_BUILD)/slice_pipeline.m: $(MODEL_DIR)/slice_pipeline.m
 	@mkdir -p $(@D)
 	sed '$(MODEL_STRIP)' $< > $@
-
-# Liveness runs on a smaller size
-$(MODEL_BUILD)/token_protocol_liveness.m: $(MODEL_DIR)/token_protocol.m
-	@mkdir -p $(@D)
-	sed -e 's/EvictBudget: 2;/EvictBudget: 0;/' -e 's/^  Tokens: 3;/  Tokens: 2;/' $< > $@
-	grep -q 'EvictBudget: 0;' $@
-	grep -q '^  Tokens: 2;' $@
 
 $(MODEL_BUILD)/slice_pipeline_liveness.m: $(MODEL_DIR)/slice_pipeline.m
 	@mkdir -p $(@D)
 	sed 's/PortBudget: 4;/PortBudget: 2;/' $< > $@
 	grep -q 'PortBudget: 2;' $@
 
-# Copies with one rule reverted, which must fail
-$(MODEL_BUILD)/filter_race.m: $(MODEL_DIR)/token_protocol.m
-	@mkdir -p $(@D)
-	sed -e '$(MODEL_STRIP)' -e 's/FilterWaitsForReturns: true;/FilterWaitsForReturns: false;/' $< > $@
-	grep -q 'FilterWaitsForReturns: false;' $@
-
+# Copy with one rule reverted, which must fail
 $(MODEL_BUILD)/bypass_stale.m: $(MODEL_DIR)/slice_pipeline.m
 	@mkdir -p $(@D)
 	sed -e '$(MODEL_STRIP)' -e 's/BypassChecksWcb: true;/BypassChecksWcb: false;/' $< > $@

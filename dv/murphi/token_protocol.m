@@ -13,6 +13,15 @@ const
   MissBudget: 2;
   EvictBudget: 2;
   ErrorBudget: 1;
+  FilterEvictBudget: 1;
+
+  -- Feature groups on top of transient requests, memory and the filter. The
+  -- make target turns on one group per run.
+  Evictions: false;
+  ReadErrors: false;
+  Persistent: false;
+  MissesEscalate: false;
+  TransientMisses: true;
 
   -- The filter is set on an OKAY take only when no return was accepted since
   -- the take was issued. The make target also runs this model with false and
@@ -26,7 +35,7 @@ type
   Count: 0..Tokens;
   Value: 0..1;
   Attempt: 0..MaxAttempt;
-  NetIdx: scalarset(NetSlots);
+  NetIdx: 0..NetSlots-1;
 
   MshrState: enum { M_IDLE, M_ACTIVE, M_HOLD };
   Need: enum { NEED_READ, NEED_WRITE };
@@ -35,7 +44,9 @@ type
   PersKind: enum { PACT, PDEACT };
   TakeState: enum { TAKE_IDLE, TAKE_PEND, TAKE_READ };
 
-  -- Tokens sent by a cache, to a cache or to the home agent (unordered)
+  -- Tokens sent by a cache, to a cache or to the home agent. The network is
+  -- unordered, so it is kept as a sorted multiset with the valid messages
+  -- first, and two states that differ only in slot order are one state.
   NetMsg: record
     valid: boolean;
     toHome: boolean;
@@ -133,6 +144,7 @@ var
   missesLeft: 0..MissBudget;
   evictsLeft: 0..EvictBudget;
   errorsLeft: 0..ErrorBudget;
+  filterEvictsLeft: 0..FilterEvictBudget;
 
 -- Persistent table queries
 
@@ -171,32 +183,82 @@ end;
 
 -- Message sends
 
-procedure SendNet(toHome: boolean; dest: Slice; count: Count; owner: boolean;
-                  dirty: boolean; hasData: boolean; data: Value);
+function NetKey(m: NetMsg): 0..511;
+var
+  key: 0..511;
 begin
-  assert count > 0 "token message without tokens";
-  for n: NetIdx do
-    if !net[n].valid then
-      net[n].valid := true;
-      net[n].toHome := toHome;
-      if toHome then
-        undefine net[n].dest;
-      else
-        net[n].dest := dest;
+  key := 0;
+  if m.toHome then
+    key := NumSlices;
+  else
+    key := m.dest;
+  end;
+  key := key * (Tokens + 1) + m.count;
+  key := key * 2 + (m.owner ? 1 : 0);
+  key := key * 2 + (m.dirty ? 1 : 0);
+  key := key * 2 + (m.hasData ? 1 : 0);
+  if m.hasData then
+    key := key * 2 + m.data;
+  else
+    key := key * 2;
+  end;
+  return key;
+end;
+
+procedure NetInsert(m: NetMsg);
+var
+  p: 0..NetSlots;
+begin
+  if net[NetSlots-1].valid then
+    error "response network slots exceeded";
+  end;
+  p := 0;
+  for k: NetIdx do
+    if net[k].valid then
+      if NetKey(net[k]) <= NetKey(m) then
+        p := k + 1;
       end;
-      net[n].count := count;
-      net[n].owner := owner;
-      net[n].dirty := dirty;
-      net[n].hasData := hasData;
-      if hasData then
-        net[n].data := data;
-      else
-        undefine net[n].data;
-      end;
-      return;
     end;
   end;
-  error "response network slots exceeded";
+  for k := NetSlots - 1 to 1 by -1 do
+    if k > p then
+      net[k] := net[k-1];
+    end;
+  end;
+  net[p] := m;
+end;
+
+procedure NetRemove(n: NetIdx);
+begin
+  for k := 0 to NetSlots - 2 do
+    if k >= n then
+      net[k] := net[k+1];
+    end;
+  end;
+  undefine net[NetSlots-1];
+  net[NetSlots-1].valid := false;
+end;
+
+procedure SendNet(toHome: boolean; dest: Slice; count: Count; owner: boolean;
+                  dirty: boolean; hasData: boolean; data: Value);
+var
+  m: NetMsg;
+begin
+  assert count > 0 "token message without tokens";
+  undefine m;
+  m.valid := true;
+  m.toHome := toHome;
+  if !toHome then
+    m.dest := dest;
+  end;
+  m.count := count;
+  m.owner := owner;
+  m.dirty := dirty;
+  m.hasData := hasData;
+  if hasData then
+    m.data := data;
+  end;
+  NetInsert(m);
 end;
 
 procedure SendHome(dest: Slice; kind: RspKind; count: Count; owner: boolean;
@@ -375,6 +437,7 @@ begin
   missesLeft := MissBudget;
   evictsLeft := EvictBudget;
   errorsLeft := ErrorBudget;
+  filterEvictsLeft := FilterEvictBudget;
 end;
 
 -- Cache rules
@@ -391,9 +454,10 @@ ruleset i: Slice do
     caches[i].dirty := true;
   end;
 
-  ruleset n: Need do
+  ruleset n: Need; direct: boolean do
     rule "miss"
       caches[i].mshr = M_IDLE & missesLeft > 0
+      & (direct -> MissesEscalate) & (!direct -> TransientMisses)
       & !(n = NEED_READ & caches[i].tok >= 1 & caches[i].dval)
       & !(n = NEED_WRITE & caches[i].tok = Tokens)
     ==>
@@ -405,7 +469,11 @@ ruleset i: Slice do
       caches[i].memwait := false;
       caches[i].persist := false;
       caches[i].failed := false;
-      Broadcast(i, (n = NEED_WRITE) ? GETX : GETS);
+      if direct then
+        caches[i].attempt := MaxAttempt;
+      else
+        Broadcast(i, (n = NEED_WRITE) ? GETX : GETS);
+      end;
     end;
   end;
 
@@ -423,8 +491,10 @@ ruleset i: Slice do
   -- Escalation also waits for empty outgoing persistent queues, because a
   -- persistent message crosses the ring far faster than three timeouts.
   rule "escalate to persistent"
-    caches[i].mshr = M_ACTIVE & !caches[i].persist
+    Persistent
+    & caches[i].mshr = M_ACTIVE & !caches[i].persist
     & caches[i].attempt = MaxAttempt
+    & !(caches[i].attempt = 0 & caches[i].memwait)
     & !AnyMarked(i)
     & forall j: Slice do persq[i][j].len = 0 endforall
   ==>
@@ -478,7 +548,7 @@ ruleset i: Slice do
   end;
 
   rule "evict"
-    caches[i].mshr = M_IDLE & caches[i].tok > 0 & evictsLeft > 0
+    Evictions & caches[i].mshr = M_IDLE & caches[i].tok > 0 & evictsLeft > 0
   ==>
   begin
     evictsLeft := evictsLeft - 1;
@@ -606,18 +676,22 @@ ruleset i: Slice do
       m: NetMsg;
     begin
       m := net[n];
-      undefine net[n];
-      net[n].valid := false;
+      NetRemove(n);
       Absorb(i, m.count, m.owner, m.dirty, m.hasData, m.data);
     end;
 
     rule "stray tokens bounce to home"
-      net[n].valid & !net[n].toHome & net[n].dest = i
+      Evictions & net[n].valid & !net[n].toHome & net[n].dest = i
       & caches[i].mshr = M_IDLE & caches[i].tok = 0
     ==>
+    var
+      m: NetMsg;
     begin
-      net[n].toHome := true;
-      undefine net[n].dest;
+      m := net[n];
+      NetRemove(n);
+      m.toHome := true;
+      undefine m.dest;
+      NetInsert(m);
     end;
   end;
 
@@ -670,8 +744,7 @@ ruleset n: NetIdx do
     m: NetMsg;
   begin
     m := net[n];
-    undefine net[n];
-    net[n].valid := false;
+    NetRemove(n);
     AcceptReturn(m.count, m.owner, m.hasData, m.data);
   end;
 
@@ -690,8 +763,7 @@ ruleset n: NetIdx do
     m: NetMsg;
   begin
     m := net[n];
-    undefine net[n];
-    net[n].valid := false;
+    NetRemove(n);
     SendHome(Winner(0), TOK, m.count, m.owner, m.dirty, m.hasData, m.data,
              false, false);
   end;
@@ -744,7 +816,7 @@ begin
 end;
 
 rule "memory take returns read error"
-  home.take = TAKE_PEND & home.before = 0 & errorsLeft > 0
+  ReadErrors & home.take = TAKE_PEND & home.before = 0 & errorsLeft > 0
 ==>
 begin
   errorsLeft := errorsLeft - 1;
@@ -781,17 +853,22 @@ begin
 end;
 
 rule "filter entry evicted"
-  home.filter
+  home.filter & filterEvictsLeft > 0
 ==>
 begin
+  filterEvictsLeft := filterEvictsLeft - 1;
   home.filter := false;
 end;
 
--- A run that has used its misses and gone quiet may stop there
+-- A run that has used its misses and gone quiet may stop there. Without
+-- persistent requests, a run also ends where an MSHR would escalate.
 rule "run ends"
   missesLeft = 0 & !home.ptake & home.take = TAKE_IDLE & home.wlen = 0
   & (forall i: Slice do
-       caches[i].mshr = M_IDLE & homeq[i].len = 0
+       (caches[i].mshr = M_IDLE
+        | (!Persistent & caches[i].mshr = M_ACTIVE
+           & caches[i].attempt = MaxAttempt))
+       & homeq[i].len = 0
        & (forall j: Slice do persq[i][j].len = 0 endforall)
        & !(exists a: Agent do reqs[i].pending[a] endexists)
      endforall)

@@ -98,7 +98,7 @@ formal:
 
 # One-line faults applied to a copy of the tree
 mutants:
-	$(call need,python3)
+	$(call need,python3 eqy)
 	python3 dv/mutants/mutants.py run --build $(BUILD)/mutants --jobs $(JOBS)
 
 clean:

@@ -564,11 +564,13 @@ verifier runs with two threads.
    * - ``dv/murphi/model.mk``
      - The ``model`` target, included by the top-level ``Makefile``
 
-Each model runs twice. The safety run checks the invariants at full size with
-the liveness properties removed. The liveness run keeps them at a smaller
-size, because rumur's liveness pass is far slower than its search. Two more
-runs check copies with one fixed rule reverted, and they must fail with the
-counterexample that the rule fixes. This shows that the checks can fail.
+The pipeline model runs twice. Its safety run checks the invariants at full
+size with the liveness properties removed, and its liveness run keeps them at
+a smaller size, because rumur's liveness pass is far slower than its search.
+The message model runs six times, each run enabling one group of features on
+top of the base protocol. Two more runs check copies with one fixed rule
+reverted, and they must fail with the counterexample that the rule fixes.
+This shows that the checks can fail.
 
 Message model
 ~~~~~~~~~~~~~
@@ -576,18 +578,81 @@ Message model
 The message model holds the caches, MSHRs, persistent tables, the home agent
 with its filter, take slot and write queue, and memory metadata. Responses
 between caches travel unordered. The home's responses to each cache and the
-persistent messages between each pair of slices travel in order. It contains
-transient and persistent requests, a retry, evictions, stray tokens,
-``RSP_MEMWAIT`` and ``RSP_MEMDONE``, the filter and its eviction, memory read
-errors on a take, and writes that race takes. Every message that a state does
-not expect stops the run with an error.
+persistent messages between each pair of slices travel in order. Every
+message that a state does not expect stops the run with an error.
 
-Beyond the invariants under "Tokens and permissions" it checks that the
-filter never shows zero while memory holds a token, and that a persistent
-request is passed by at most one persistent request of each other slice once
-its activation has reached every slice. A state in which nothing can happen
-is a deadlock, unless the run has used its events and every MSHR, queue and
-message has drained. The liveness run checks that every MSHR can always
+The unordered network is kept as a sorted multiset. A message is inserted at
+its place in key order and removed by closing the gap, so two states that
+differ only in the order of messages in flight are one state. The caches are
+not a scalarset, because slice 0 holds the home agent's persistent table and
+the persistent winner is the lowest slice id. For these two reasons the model
+declares no scalarset, and rumur's symmetry reduction has nothing to do.
+
+Constants at the top of ``token_protocol.m`` select the features, and
+``model.mk`` sets them for each run and checks that every setting took
+effect:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Constant
+     - Effect when true
+   * - ``Evictions``
+     - Up to ``EvictBudget`` (2) evictions, and stray tokens sent on to the
+       home
+   * - ``ReadErrors``
+     - Up to ``ErrorBudget`` (1) memory read errors on a take
+   * - ``Persistent``
+     - An MSHR escalates after ``MaxAttempt`` retries, and the home serves
+       persistent requests
+   * - ``MissesEscalate``
+     - A miss can also go straight to the persistent slot, as a reissued
+       parked request does
+   * - ``TransientMisses``
+     - A miss can start with a transient request (true by default)
+   * - ``FilterWaitsForReturns``
+     - The fixed filter rule of CE-4 (true by default)
+
+Every run starts at most ``MissBudget`` (2) misses and evicts at most
+``FilterEvictBudget`` (1) filter entries. Write hits are not limited.
+
+.. list-table:: Message model runs
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Run
+     - Content
+   * - ``token_protocol_base``
+     - Transient requests with one retry, ``RSP_MEMWAIT`` and
+       ``RSP_MEMDONE``, the home with the filter and its eviction
+   * - ``token_protocol_evictions``
+     - Base with evictions, returns that race takes and stray tokens. No
+       filter eviction.
+   * - ``token_protocol_errors``
+     - Base with a memory read error on a take
+   * - ``token_protocol_persistent``
+     - Two persistent requests for one line, both issued straight to the
+       persistent slot, with evictions and a read error. No transient
+       requests.
+   * - ``token_protocol_mixed``
+     - Transient and persistent requests together. A transient miss
+       escalates when its first attempt times out, and a miss can also go
+       straight to the persistent slot. No filter eviction.
+   * - ``token_protocol_liveness``
+     - The persistent run with the liveness properties
+   * - ``filter_race``
+     - The evictions run with the filter set on every OKAY take
+
+Every run checks the invariants under "Tokens and permissions", that the
+filter never shows zero while memory holds a token, and deadlock freedom. A
+state in which nothing can happen is a deadlock, unless the run has used its
+misses and every MSHR, queue and message has drained. In a run without
+persistent requests, an MSHR that has used its retry may also be left
+waiting at the end, because escalation is outside that run. The runs with
+persistent requests also check that a persistent request is passed by at
+most one persistent request of each other slice once its activation has
+reached every slice. The liveness run checks that every MSHR can always
 retire and that every persistent request can always complete.
 
 Pipeline model
@@ -623,44 +688,56 @@ Results
      - States
      - Time
      - Result
-   * - Message model, safety
-     - over 5,200,000
-     - over 300 s
-     - Did not finish. No error among the states explored.
-   * - Message model, liveness
-     - over 2,400,000
-     - over 300 s
-     - Did not finish. No error among the states explored.
-   * - Pipeline model, safety
+   * - ``token_protocol_base``
+     - 391,471
+     - 12 s
+     - No error
+   * - ``token_protocol_evictions``
+     - 801,718
+     - 25 s
+     - No error
+   * - ``token_protocol_errors``
+     - 1,495,157
+     - 51 s
+     - No error
+   * - ``token_protocol_persistent``
+     - 1,483,188
+     - 45 s
+     - No error
+   * - ``token_protocol_mixed``
+     - 2,996,767
+     - 131 s
+     - No error
+   * - ``token_protocol_liveness``
+     - 1,483,188
+     - 60 s
+     - No error
+   * - ``slice_pipeline``
      - 16,489,162
-     - 124 s
+     - 56 s
      - No error
-   * - Pipeline model, liveness
+   * - ``slice_pipeline_liveness``
      - 677,650
-     - 11 s
+     - 6 s
      - No error
-   * - Filter set on every OKAY take
-     - 1,741,564
-     - 205 s
+   * - ``filter_race``
+     - 250,490
+     - 7 s
      - Filter invariant fails, as expected (CE-4)
-   * - Fill bypass ignores the buffer
-     - 1,478,622
-     - 10 s
+   * - ``bypass_stale``
+     - 1,238,132
+     - 3 s
      - Stale load caught, as expected (CE-5)
 
-Times are wall-clock times with two threads on a shared machine of the
-project's kind, so they vary with its load. ``make model`` stops each run
+Times are wall-clock times of one ``make model`` run with two threads on a
+shared machine of the project's kind, so they vary with its load. A run that
+stops at its first error reports the states explored until then, which varies
+from run to run. ``make model`` stops each run
 after 300 s (``MODEL_TIME_LIMIT``) and fails if a run is cut off.
 
-The message model does not yet fit the five-minute limit, so ``make model``
-fails on it. Every state it explored before the limit passed every check, and
-all four message-model counterexamples below were found within the limit.
-Lowering the retry count, the number of evictions or the read errors did not
-shrink it enough, and neither did delivering each broadcast to every cache in
-one step. Most states come from the order in which the deliveries of two
-misses, their replies and the persistent messages interleave. The next cut is
-to split the model into runs that each enable one feature (read errors,
-evictions, persistent requests).
+Every message model run is exhaustive and fits the limit. The liveness run
+repeats the persistent run with the liveness properties, so the persistent
+run's invariants are checked twice.
 
 What the models leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -668,10 +745,21 @@ What the models leave out
 Both models were cut down as follows to fit the five-minute limit:
 
 * The message model escalates after one retry instead of two. The second
-  retry sends the same message from the same state.
-* A message model run starts at most 2 misses, makes at most 2 evictions and
-  sees at most 1 memory read error. Write hits are not limited. Its liveness
-  run has 2 tokens and no evictions.
+  retry sends the same message from the same state. In the mixed run a
+  transient miss escalates after its first attempt.
+* A message model run starts at most 2 misses, makes at most 2 evictions,
+  sees at most 1 memory read error and evicts at most 1 filter entry. Write
+  hits are not limited.
+* Each feature group is checked on its own, so the following combinations
+  are in no run: evictions with read errors on a transient request, filter
+  eviction together with evictions, and evictions or read errors together
+  with transient requests and persistent requests in one run. In the
+  persistent and liveness runs every request is persistent, so tokens move
+  only as a whole and a sharer never evicts while a ``REQ_PACT`` arrives.
+* With two misses per run, no run has a third slice activating while an
+  entry is marked.
+* The base, evictions and errors runs have no persistent requests, so their
+  MSHRs stop after the retry and liveness is not checked there.
 * A retry replaces the undelivered copies of the previous attempt's
   broadcast, and a slice escalates only when its earlier persistent messages
   have been delivered. Both are safe because a transient request can be

@@ -99,7 +99,7 @@ the eight-slice testbench with a 150-cycle HBM model and 8-cycle die-to-die cros
 | Hammer, every request | 2,000 cycles | 908 to 1,091 cycles | `make test` (`sys_hammer`) |
 | Hot line, every request | 2,000 cycles | 981 to 1,852 cycles | `make test` (`sys_hot_line`) |
 | Hammer under backpressure | 2,000 cycles | 953 to 1,665 cycles | `make test` (`sys_hammer_backpressure`) |
-| Clock, full slice, slow corner | 384 MHz (2,604 ps) | met with 6 ps of setup slack by the synthesis estimate, 429,622 cells, 64 data and 211 register-file macros | `make synth` |
+| Clock, full slice, slow corner | 384 MHz (2,604 ps) | met with 16 ps of setup slack by the synthesis estimate, 428,737 cells, 64 data and 211 register-file macros | `make synth` |
 | Layout, 64 KiB slice | routed, no DRC, no negative slack | not run | `make pnr` |
 
 ## Known issues
@@ -112,8 +112,8 @@ Each line names a failing test, a missed target or a step not yet done, with its
   without `error` and performed by a later read.
 - `make model`: the message model does not finish its exhaustive search within five minutes,
   so the target fails. The pipeline model passes.
-- `make synth` meets the clock by 6 ps only, on a path from the pipeline's P2 decision into
-  the MSHR file's free-entry search. The figure is the synthesis estimate before layout.
+- `make synth` meets the clock by 16 ps only, on a path from the pipeline's P2 decision into
+  the predictor table. The figure is the synthesis estimate before layout.
 - `make pnr` has not been run on the design.
 - The synthesized netlist has not been simulated, and the reset-from-X check is not built.
 - A remote read whose first attempt goes to a wrong prediction is not reported on its own.

@@ -560,8 +560,8 @@ passed on the RTL when this list was written.
    * - Test
      - Reason
    * - ``sys_measure_remote``
-     - An opposite-chiplet remote read takes 53 to 54 cycles against the target of 48. The
-       neighbour-chiplet read takes 35.
+     - An opposite-chiplet remote read takes 48 to 49 cycles against the target of 48. The
+       neighbour-chiplet read takes 31.
    * - ``sys_axi_errors_device_store``
      - A device store accepted while the failing read of its line is outstanding is answered
        without ``error`` and performed by a later read, where the interface specification says

@@ -93,12 +93,12 @@ the eight-slice testbench with a 150-cycle HBM model and 8-cycle die-to-die cros
 | Figure | Target | Measured | Make target (test) |
 | --- | --- | --- | --- |
 | Chiplet-scope read hit | 8 cycles, one per cycle | 6 cycles, no stall cycle in a stream of hits | `make test` (`sys_measure_hit`) |
-| Remote-owner read, neighbouring chiplet | 48 cycles | 35 to 37 cycles | `make test` (`sys_measure_remote`) |
-| Remote-owner read, opposite chiplet | 48 cycles | 54 to 55 cycles, missed | `make test` (`sys_measure_remote`) |
+| Remote-owner read, neighbouring chiplet | 48 cycles | 31 cycles | `make test` (`sys_measure_remote`) |
+| Remote-owner read, opposite chiplet | 48 cycles | 48 to 49 cycles, missed in 1 run of 8 | `make test` (`sys_measure_remote`) |
 | Device release, empty buffer | 4 cycles | 2 cycles | `make test` (`sys_measure_release`) |
-| Hammer, every request | 2,000 cycles | 908 to 1,091 cycles | `make test` (`sys_hammer`) |
-| Hot line, every request | 2,000 cycles | 981 to 1,852 cycles | `make test` (`sys_hot_line`) |
-| Hammer under backpressure | 2,000 cycles | 953 to 1,665 cycles | `make test` (`sys_hammer_backpressure`) |
+| Hammer, every request | 2,000 cycles | 960 cycles | `make test` (`sys_hammer`) |
+| Hot line, every request | 2,000 cycles | 1,039 cycles | `make test` (`sys_hot_line`) |
+| Hammer under backpressure | 2,000 cycles | 1,018 cycles | `make test` (`sys_hammer_backpressure`) |
 | Clock, full slice, slow corner | 384 MHz (2,604 ps) | met with 16 ps of setup slack by the synthesis estimate, 428,737 cells, 64 data and 211 register-file macros | `make synth` |
 | Layout, 64 KiB slice | routed, no DRC, no negative slack | not run | `make pnr` |
 
@@ -106,12 +106,17 @@ the eight-slice testbench with a 150-cycle HBM model and 8-cycle die-to-die cros
 
 Each line names a failing test, a missed target or a step not yet done, with its reason.
 
-- `sys_measure_remote`: the opposite-chiplet read takes 54 to 55 cycles against 48. The ring
-  stop's queues and the pipeline add cycles on the request, the owner's reply and the fill.
+- `sys_measure_remote`: the opposite-chiplet read takes 48 to 49 cycles against 48. The
+  request leaves for the ring 5 cycles after acceptance (3 in the budget) and the fill reaches
+  the port 4 cycles after ejection (2 in the budget). Sending a clean miss's request from the
+  MSHR file in its allocation cycle would save one.
 - `sys_axi_errors_device_store`: a device store to a line whose memory read fails is answered
   without `error` and performed by a later read.
-- `make model`: the message model does not finish its exhaustive search within five minutes,
-  so the target fails. The pipeline model passes.
+- The Murphi message model is split into runs that each finish within five minutes, and no run
+  combines evictions or read errors with transient and persistent requests together, so an
+  eviction racing a persistent activation is checked only in simulation (`sys_evict_race`).
+- The formal proofs reach a depth of 16 cycles, before any token leaves memory, so they prove
+  little yet. The same properties run as assertions in the `formal_props_*` simulations.
 - `make synth` meets the clock by 16 ps only, on a path from the pipeline's P2 decision into
   the predictor table. The figure is the synthesis estimate before layout.
 - `make pnr` has not been run on the design.
@@ -120,3 +125,8 @@ Each line names a failing test, a missed target or a step not yet done, with its
 - Only the default build runs at system level. The builds without atomics or the predictor,
   and the 64 KiB build, are linted and elaborated but not simulated.
 - Coverage and the formal proofs run with `make coverage` and `make formal` but not yet in CI.
+  A coverage run builds each testbench in Verilator, which takes too long for CI today, and its
+  figure over the whole suite has not been read.
+- Mutants 13 and 24 are waived: each changes the reset value of a register that is never read
+  before it is written.
+- `rtl/bhr_home_agent.sv` holds more than 600 lines of logic and is not yet split.

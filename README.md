@@ -100,7 +100,7 @@ the eight-slice testbench with a 150-cycle HBM model and 8-cycle die-to-die cros
 | Hot line, every request | 2,000 cycles | 1,039 cycles | `make test` (`sys_hot_line`) |
 | Hammer under backpressure | 2,000 cycles | 1,018 cycles | `make test` (`sys_hammer_backpressure`) |
 | Clock, full slice, slow corner | 384 MHz (2,604 ps) | met with 16 ps of setup slack by the synthesis estimate, 428,737 cells, 64 data and 211 register-file macros | `make synth` |
-| Layout, 64 KiB slice | routed, no DRC, no negative slack | not run | `make pnr` |
+| Layout, 64 KiB slice | routed, no DRC, no negative slack | not reached: stopped at clock-tree synthesis with −808 ps setup slack | `make pnr` |
 
 ## Known issues
 
@@ -119,7 +119,10 @@ Each line names a failing test, a missed target or a step not yet done, with its
   little yet. The same properties run as assertions in the `formal_props_*` simulations.
 - `make synth` meets the clock by 16 ps only, on a path from the pipeline's P2 decision into
   the predictor table. The figure is the synthesis estimate before layout.
-- `make pnr` has not been run on the design.
+- `make pnr` was run once and stopped during clock-tree synthesis, before routing. There the
+  worst setup slack was −808 ps, ending at the front end's input register, and 42,549
+  endpoints missed hold. The port delays in the constraints and the hold repair have not been
+  examined yet.
 - The synthesized netlist has not been simulated, and the reset-from-X check is not built.
 - A remote read whose first attempt goes to a wrong prediction is not reported on its own.
 - Only the default build runs at system level. The builds without atomics or the predictor,

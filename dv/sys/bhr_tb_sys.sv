@@ -318,6 +318,8 @@ module bhr_tb_sys;
   `include "bhr_tb_measure.svh"
   `include "bhr_tb_corner.svh"
   `include "bhr_tb_counters.svh"
+  `include "bhr_tb_order.svh"
+  `include "bhr_tb_load.svh"
 `ifdef BHR_TB_LINKS
   `include "bhr_tb_link_tests.svh"
 `endif

@@ -1310,8 +1310,14 @@
       "link": test_link();
 `endif
       default: begin
-        tb_fail($sformatf("unknown test %s", test_name));
-        done = 1'b0;
+        bit found;
+        found = 1'b0;
+        run_order_test(test_name, found);
+        if (!found) run_load_test(test_name, found);
+        if (!found) begin
+          tb_fail($sformatf("unknown test %s", test_name));
+          done = 1'b0;
+        end
       end
     endcase
     idle(20);

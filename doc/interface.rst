@@ -36,25 +36,33 @@ simulation, synthesis and layout.
      - Tokens per line (T)
      - Capacity
      - Ways
+     - Sets
      - MSHRs
    * - none
      - 8
      - 8
      - 512 KiB
      - 16
+     - 256
      - 64
    * - ``BHR_CFG_SMALL``
      - 8
      - 8
      - 64 KiB
      - 4
+     - 128
      - 64
    * - ``BHR_CFG_FORMAL``
      - 3
      - 3
      - 2 lines
      - 2
+     - 1
      - 2
+
+The line address is the byte address without its low 7 bits (41 bits). The set index of a line
+(``set_index`` in the package) is the low log2(sets) bits of its line address, with every higher
+bit i XORed into bit (i − log2(sets)) mod log2(sets) of the index.
 
 Ports
 -----
@@ -117,8 +125,9 @@ Crossbar port
 
 Each request moves one 64-byte sector. The request and response channels use valid and ready,
 and a payload is held stable while valid is asserted and ready is low. Every accepted request
-gets exactly one response, matched by ``id``. Responses to different lines can return in any
-order.
+gets exactly one response, matched by ``id``. Responses can return in any order, also for one
+line, except that loads that joined one miss are answered in acceptance order. The order in which
+requests to one line are performed is given under Ordering at one address.
 
 .. list-table:: ``xbar_req_t``
    :header-rows: 1
@@ -180,11 +189,21 @@ pipeline, parked behind a miss or buffered. With no such store, the release is a
 read error.
 
 A request is malformed when ``op`` is not one of the five operations, ``scope`` is 3, an atomic
-is misaligned or names an unknown operation, or an atomic arrives while atomics are not built
-or disabled in ``CTRL``. It gets an error response and has no other effect.
+is misaligned or names an unknown operation, or an atomic finds atomics not built or disabled
+in ``CTRL``. It gets an error response and has no other effect.
+
+A change to ``CTRL`` applies to the requests that the slice decides after the write. An atomic
+accepted while ``CTRL[0]`` is set that has not been performed when ``CTRL[0]`` is cleared is
+either performed or answered with an error and no other effect. An MSHR allocated before a
+write that clears ``CTRL[1]`` keeps the destination of its first attempt.
 
 Routing rules for the crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The home slice of a line (``home_slice`` in the package) is a w-bit XOR fold of its line
+address, where w is log2 of the slice count rounded up (3 with 8 slices). Bit i of the line
+address is XORed into bit i mod w of the home slice, and the slice count is subtracted if the
+result is not below it.
 
 The crossbar must follow two rules, because the protocol relies on them.
 
@@ -270,8 +289,10 @@ Reset
 -----
 
 All slices of a device must be reset together, because a slice reset alone would lose the
-tokens it holds. ``mem_ready_i`` is device-wide. The system asserts it only when every memory
-controller has finished its reset and every slice is out of reset. While ``rst_ni`` is low or
+tokens it holds. Every slice and every die-to-die link of a device must leave reset in the same
+clock cycle, because the links' framing and the remote-read latency depend on it.
+``mem_ready_i`` is device-wide. The system asserts it only when every memory controller has
+finished its reset and every slice is out of reset. While ``rst_ni`` is low or
 ``mem_ready_i`` is low, no port accepts a transfer, no AXI request is issued and the slice
 injects nothing onto the rings. The ring stops still pass flits on and the persistent table
 still accepts activation messages from the moment reset is released. After reset every queue
@@ -284,8 +305,9 @@ Registers
 ---------
 
 The registers are 32 bits wide at byte offsets on the APB port. ``apb_pready_o`` is always
-high. An access to an unmapped offset returns ``apb_pslverr_o`` and reads zero. The C header
-``sw/bhr_l2_regs.h`` gives the same map.
+high. An access to an unmapped offset returns ``apb_pslverr_o`` and reads zero. Writes to
+read-only registers are ignored without an error. The C header ``sw/bhr_l2_regs.h`` gives the
+same map.
 
 .. list-table::
    :header-rows: 1
@@ -315,7 +337,7 @@ high. An access to an unmapped offset returns ``apb_pslverr_o`` and reads zero. 
      - ``TIMEOUT``
      - RW
      - 96
-     - [11:0] transient request timeout in cycles
+     - [11:0] transient request timeout in cycles. 0 acts as 1.
    * - 0x010
      - ``BACKOFF``
      - RW
@@ -361,7 +383,7 @@ high. An access to an unmapped offset returns ``apb_pslverr_o`` and reads zero. 
      - ``CNT_READ_HIT``
      - RO
      - 0
-     - Loads answered from the cache at the pass that settles them
+     - Loads answered at the pass that settles them, without a miss or a join
    * - 0x044
      - ``CNT_READ_MISS``
      - RO
@@ -453,8 +475,9 @@ high. An access to an unmapped offset returns ``apb_pslverr_o`` and reads zero. 
      - 0
      - Largest number of busy MSHRs in one cycle (0 to 64)
 
-Error kinds are 1 for an AXI read error, 2 for an AXI write error, 3 for a token count above T,
-4 for a second owner token and 5 for buffered stores lost after a read error.
+Error kinds are ``ERR_AXI_READ`` (1) for an AXI read error, ``ERR_AXI_WRITE`` (2) for an AXI
+write error, ``ERR_TOKEN_OVER`` (3) for a token count above T, ``ERR_TWO_OWNERS`` (4) for a
+second owner token and ``ERR_WCB_LOST`` (5) for buffered stores lost after a read error.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -476,7 +499,9 @@ atomics or the predictor, its counters read 0 and no logic is built for them.
 Every load accepted by the port is counted exactly once in ``CNT_READ_HIT``,
 ``CNT_READ_MISS`` or ``CNT_LOAD_JOIN``, at the pipeline pass that settles it. A load that
 parks and is replayed is counted at the replay that settles it, and an MSHR target replayed
-in a hold is not counted again. A load answered with a read error counts where it settled.
+in a hold is not counted again. A load that joined or allocated a miss counts there when the
+miss ends with a read error, and a load that parked and is answered with a read error counts in
+``CNT_READ_HIT``.
 ``CNT_READ_HIT`` + ``CNT_READ_MISS`` + ``CNT_LOAD_JOIN`` therefore equals the accepted loads
 (malformed loads are answered on the side path and never counted). A load that parked behind
 a miss and is replayed during that miss's hold counts as a hit when the hold answers it from the
@@ -532,6 +557,10 @@ This includes a store or load that waits for a free write-combining entry or a f
 the read fails, even when it is replayed after the failed miss has ended.
 Tokens already held for the line stay. The line's buffered stores are discarded, their
 device-scope acknowledgements carry ``error``, and a device release that waited for them
-completes with ``error``. An AXI write error is logged and its tokens count as returned. Both
-are logged with their address and raise ``IRQ_STATUS``. A token count above T or a second
-owner sets the sticky protocol error.
+completes with ``error``. An AXI write error is logged, and its tokens count as returned.
+
+Every error is logged with its line's address. The home slice, whose AXI port saw the error,
+logs ``ERR_AXI_READ`` and sets ``IRQ_STATUS[0]`` for a read error, and logs ``ERR_AXI_WRITE``
+and sets ``IRQ_STATUS[1]`` for a write error. A slice that discarded a buffer entry logs
+``ERR_WCB_LOST`` and sets ``IRQ_STATUS[3]``. A token count above T or a second owner sets the
+sticky protocol error and ``IRQ_STATUS[2]``.

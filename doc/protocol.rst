@@ -84,6 +84,13 @@ the default build (8 slices, 41-bit line address).
      - ``axi_user_t`` on RUSER and AWUSER
      - Memory's tokens on reads and writes
 
+Each ring slot (``ring_req_t``, ``ring_rsp_t`` and ``ring_crd_t``) carries a
+``valid`` bit and the slot reservation ``rsv`` (``slot_rsv_t``). In the default
+build ``rsv`` is 5 bits, a valid bit and a 4-bit stop. A stop reserves a slot
+by setting the valid bit with its slice id in the stop field. A link bubble
+(``SlotBubble``) has the valid bit set and a stop of all ones (``rsv`` 0x1F),
+which no slice id matches.
+
 Request class
 ~~~~~~~~~~~~~
 
@@ -113,9 +120,10 @@ Request class
        it.
    * - ``attempt``
      - 2
-     - 0 for the first transient attempt, 1 and 2 for the retries. The home
-       and the snoop responder ignore it. It is kept for the predictor and
-       for debug.
+     - 0 for the first transient attempt, 1 and 2 for the retries. A new
+       transient phase after a hold starts again at attempt 0, always
+       broadcasts and counts in ``CNT_REQ_RETRY``. The home and the snoop
+       responder ignore the field. It is kept for the predictor and for debug.
    * - ``sector``
      - 1
      - Half of the line wanted first. Responses with data send it first.
@@ -123,9 +131,10 @@ Request class
 Response class
 ~~~~~~~~~~~~~~
 
-A response with data travels as two flits, the ``first_sector`` half first and
-``last`` set on the second. A response without data is one flit with ``last``
-set.
+Every response occupies one pair of slots and travels as two flits, the first
+with ``last`` clear and the second with ``last`` set. A response with data
+sends the ``first_sector`` half in the first flit. A response without data
+repeats its header in both flits. One credit returns per response.
 
 .. list-table:: ``rsp_hdr_t`` (60 bits)
    :header-rows: 1
@@ -164,11 +173,11 @@ set.
      - Dirty flag travelling with the owner token. 0 without ``owner``.
    * - ``has_data``
      - 1
-     - Two flits carry the line.
+     - The two flits carry the line, one half each.
    * - ``memory``
      - 1
-     - The home's reply to a memory read (a take). It ends the requester's
-       ``RSP_MEMWAIT``.
+     - Set on ``RSP_MEMWAIT`` and on the home's reply to a memory read (a
+       take). The reply ends the requester's ``RSP_MEMWAIT``.
    * - ``error``
      - 1
      - The memory read returned an AXI error. Set only with ``memory`` and
@@ -202,12 +211,13 @@ Credit class
      - 1
      - Agent whose buffer freed the entry.
    * - ``rsv``
-     - 4
-     - Slot reservation of the ring slot.
+     - 5
+     - Slot reservation of the ring slot, as for every slot type.
 
-Every source holds ``CreditsPerSource`` (2) credits for each destination
-agent, so an ejection buffer holds ``EjectEntries`` responses and a response
-always sinks.
+Every source holds ``CreditsPerSource`` credits for each destination agent,
+4 in the shipped builds and 2 in the formal build. Each ejection buffer holds
+that many responses per source (``EjectEntries`` in all), so a response always
+sinks.
 
 AXI user bits
 ~~~~~~~~~~~~~
@@ -452,12 +462,13 @@ Parking and the port
 --------------------
 
 A load to a line whose MSHR exists joins its targets. A store or atomic to a
-line whose MSHR has targets parks, and every request to a line with a parked
-request parks behind it. A parked request wakes when its blocking condition
-clears. When an MSHR retires with requests still parked on its line, the
-oldest is reissued and allocates an MSHR that goes straight to the persistent
-slot, without a new transient phase. Together with the hold, this serves every
-request accepted for a line within two rounds.
+line that has an MSHR parks, whether or not the MSHR has targets, and every
+request to a line with a parked request parks behind it. A parked request
+wakes when its blocking condition clears. When an MSHR retires with requests
+still parked on its line, the oldest is reissued and allocates an MSHR that
+goes straight to the persistent slot, without a new transient phase.
+Together with the hold, this serves every request accepted for a line within
+two rounds.
 
 To keep that bound, a line has at most 8 targets and 4 parked requests. The
 port does not accept a further request for a line while the requests for it
@@ -535,8 +546,9 @@ The bound is built from five steps.
    that joins or allocates an MSHR is served in that MSHR's round. A request
    that parks is served in the hold of the MSHR it parks behind or in the
    round of the MSHR it allocates when it is reissued. A device-scope release
-   waits only for buffered stores, and each entry drains in the hold of its
-   own MSHR's round.
+   waits for every store that the slice accepted before it, each of which is
+   served as above, and each buffered entry drains in the hold of its own
+   MSHR's round.
 
 The bound for any request is then ``B = A + 2R``. With the registers at reset
 and ``M`` = 150, ``E`` = 548, ``h`` = 286, ``P`` = 1,144 and
@@ -602,10 +614,9 @@ reset alone would lose the tokens it holds.
 Release and the port
 --------------------
 
-The SM sends a device-scope release only after every earlier store has been
-acknowledged. A release therefore waits only for the write-combining entries
-present at its arrival. It does not need to look for stores in the input
-queue or the park list.
+A device-scope release waits for every store that the slice accepted before
+it, whether the store is in the input queue, in the pipeline, parked or
+buffered, as the slice interface specification gives under Operations.
 
 Pipeline rules
 --------------

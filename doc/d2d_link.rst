@@ -48,7 +48,8 @@ removes whole pairs, so a lap of the ring stays even in length and in phase.
 The ring is bufferless and a slice takes a beat every cycle, so the receiver must hand out a beat
 every cycle even when it has nothing to give. It then hands out a link bubble: a pair that is
 empty in every class and carries the reservation code ``SlotBubble`` in every class
-(``bubble_beat()``). No slice id matches the code, so no stop injects into a bubble, takes it
+(``bubble_beat()``), which is the reservation's valid bit with a stop of all ones (``rsv`` 0x1F in
+the default build). No slice id matches the code, so no stop injects into a bubble, takes it
 over or clears it, and every bubble passes the slices unchanged. Every transmitter drops every
 bubble pair it receives. A pair is a bubble when its first beat's response class carries the
 code (``beat_is_bubble()``). Every other pair, empty or not, is a real pair and is sent.
@@ -220,13 +221,15 @@ and its pair is delivered corrupted.
 Link-up
 -------
 
-After reset, while ``CTRL.enable`` is set, the transmitter sends INIT flits. Once its receiver has
-taken a good INIT or INIT_ACK, it sends INIT_ACK flits instead. A side is up in the first cycle in
-which both of these have happened, in either order: the PHY has taken one of its INIT_ACK flits,
-and its receiver has taken a good INIT_ACK, IDLE or DATA flit. A good IDLE or DATA flit that
-brings the side up is handled as a flit received while up. At link-up the transmitter's next
-sequence number and the receiver's expected sequence number are both 0, and the transmitter
-starts sending IDLE and DATA flits. Before link-up a bad flit is counted and dropped without a
+After reset, while ``CTRL.enable`` is set, the transmitter sends INIT flits. It loads INIT_ACK
+flits instead from the cycle after its receiver takes a good INIT or INIT_ACK, on the same terms as
+an acknowledgement (see Timing). A side is up in the first cycle (the up cycle) in which both of
+these have happened, in either order: the PHY has taken one of its INIT_ACK flits, and its
+receiver has taken a good INIT_ACK, IDLE or DATA flit. A good IDLE or DATA flit that brings the
+side up is handled as a flit received while up. At link-up the transmitter's next sequence number
+and the receiver's expected sequence number are both 0, and the transmitter starts sending IDLE
+and DATA flits. Pairs are numbered from the cycle after the up cycle, so a pair whose second beat
+arrives in the up cycle is dropped. Before link-up a bad flit is counted and dropped without a
 NAK, and a good IDLE or DATA flit taken before the side has sent INIT_ACK is dropped.
 
 ``link_up_o`` rises in the cycle after the side is up and stays high until the link goes down
@@ -269,10 +272,10 @@ checks the phase from the first head it sees, which is long before link-up. On d
 stamp reaches the rings before link-up, so the transmitter's input shows no head. The receiver
 then runs a phase of its own from reset, with its head in the cycles where slice 0's phase P is 0
 on links whose ``link_id_i`` has bit 1 clear and where P is 1 on the others. Because every slice
-and link leaves reset in the same cycle, this phase meets the pairs that arrive after link-up
-without a wait, whichever cycle each link comes up in. At link-up the receiver locks the phase and
-from then on alternates on its own, and an assertion checks every cycle after link-up that its
-output head is the inverse of its transmitter's input head and alternates.
+and link leaves reset in the same cycle (see Reset), this phase meets the pairs that arrive after
+link-up without a wait, whichever cycle each link comes up in. At link-up the receiver locks the
+phase and from then on alternates on its own, and an assertion checks every cycle after link-up
+that its output head is the inverse of its transmitter's input head and alternates.
 
 The transmitter takes the first beat of a pair in the cycle where ``ring_tx_beat_i.rsp.pair_head``
 is set and the second beat in the next cycle.
@@ -280,13 +283,16 @@ is set and the second beat in the next cycle.
 Sending pairs
 -------------
 
-While the side is up, each real pair gets the next sequence number (modulo 2^``LinkSeqW``),
-is written into the transmit buffer and is sent in order. When nothing waits and the flit register
-is free, it goes straight into the flit register. Each cycle in which the flit register can be
-loaded, the transmitter loads the next pair to replay, else the oldest pair waiting, else an IDLE
-flit. A new pair is loaded only while fewer than ``LinkUnackMax`` pairs are unacknowledged, as if
-the PHY were not ready, and an IDLE flit goes instead. Every flit carries the receiver's latest
-expected number in ``ack``.
+Once pairs are numbered (see Link-up), each real pair gets the next sequence number (modulo
+2^``LinkSeqW``), is written into the transmit buffer and is sent in order. When nothing waits and
+the flit register is free, it goes straight into the flit register. Each cycle in which the flit
+register can be loaded, the transmitter loads the next pair to replay, else the oldest pair
+waiting, else an IDLE flit. A pair that does not go straight from the ring input into the flit
+register is read from the transmit buffer first, so one IDLE flit can be loaded before it when
+such a stream starts (after a stall, behind another waiting pair, or at a replay). A new pair is
+loaded only while fewer than ``LinkUnackMax`` pairs are unacknowledged, as if the PHY were not
+ready, and an IDLE flit goes instead. Every flit carries the receiver's latest expected number in
+``ack``.
 
 A pair is waiting from the cycle it gets its sequence number until it is first loaded into the
 flit register, and unacknowledged from then until an ``ack`` beyond it arrives. Only
@@ -298,7 +304,7 @@ The sequence space is twice the buffer (``LinkSeqW`` = log2(``LinkBufPairs``) + 
 most ``LinkUnackMax`` = ``LinkBufPairs`` / 2 pairs unacknowledged, any number that the receiver
 can meet lies within a quarter of the space of its expected number.
 
-Before the side is up and after it goes down, the transmitter drops every pair it receives. These
+Before then and after the link goes down, the transmitter drops every pair it receives. These
 pairs are empty, because no slice injects before memory-ready, and buffering them would overflow
 the buffer when another boundary comes up late.
 
@@ -345,26 +351,32 @@ Replay
 
 The transmitter goes back to its oldest unacknowledged pair (go-back-N) on a NAK, or on an
 acknowledgement timeout, and resends every unacknowledged pair in order before any new one. The
-resent flits carry their original numbers and pairs.
+resent flits carry their original numbers and pairs. A NAK that arrives in cycle m is acted on in
+cycle m + 1, and with a ready PHY the first resent flit is offered in cycle m + 3. The NAK is
+judged against the pairs unacknowledged in cycle m + 1, so a pair first sent in cycle m is resent
+too.
 
 It ignores a NAK that names the number it has already gone back to. The transmitter records the
-number of each go-back, which is always the oldest unacknowledged pair, and forgets it when the
-acknowledgement moves. A NAK whose ``ack`` equals the recorded number is ignored, because the
-receiver sends one NAK per drop state and the replay already answers it. A NAK that arrives while
-no pair is unacknowledged is ignored too. Without this rule a timeout during a stall of the
-acknowledgements can make the receiver NAK the resent flits, the NAK rewind the transmitter onto
-duplicates, and the link loop until it goes down.
+number of a go-back when it decides the go-back, as the oldest unacknowledged pair at that time,
+and forgets it when the acknowledgement moves later, also before the replay starts. A NAK whose
+``ack`` equals the recorded number is ignored, because the receiver sends one NAK per drop state
+and the replay already answers it. A NAK that arrives while no pair is unacknowledged is ignored
+too. Without this rule a timeout during a stall of the acknowledgements can make the receiver NAK
+the resent flits, the NAK rewind the transmitter onto duplicates, and the link loop until it goes
+down.
 
 The acknowledgement timer counts the cycles in which all of these hold: the receiver gets a flit
 (good or bad), the flit does not move the acknowledgement, at least one pair is unacknowledged,
 and the transmitter is not holding a flit that the PHY refuses (``phy_tx_valid_o`` high with
 ``phy_tx_ready_i`` low). When the count reaches ``ACK_TIMEOUT`` (a value of 0 acts as 1), the
-transmitter goes back. The timer clears when the acknowledgement moves, at every go-back and while
-no pair is unacknowledged. A stall of the reverse direction delivers no flit and a stall of the
-local PHY holds the timer, so neither can time the link out. ``ACK_TIMEOUT`` must exceed the
-acknowledgement round trip, about 10 received flits with the 4-cycle channel. A shorter value
-makes the transmitter go back on a busy link with no error, and with a low ``CTRL.retry_limit``
-the link then goes down with ``RETRY_LIMIT``.
+transmitter goes back. With a ready PHY and a flit arriving every cycle, a lone pair whose flits
+are all lost is first resent ``ACK_TIMEOUT`` + 1 cycles after it was first sent. The timer clears
+when the acknowledgement moves, at every go-back and while no pair is unacknowledged. A stall of
+the reverse direction delivers no flit and a stall of the local PHY holds the timer, so neither
+can time the link out. ``ACK_TIMEOUT`` must exceed the acknowledgement round trip, about 10
+received flits with the 4-cycle channel. A shorter value makes the transmitter go back on a busy
+link with no error, and with a low ``CTRL.retry_limit`` the link then goes down with
+``RETRY_LIMIT``.
 
 Each go-back counts a retry, and the retry count clears when the acknowledgement moves. A go-back
 that would make the count exceed ``CTRL.retry_limit`` takes the link down (``RETRY_LIMIT``)
@@ -372,9 +384,11 @@ instead of starting a replay. It is not counted in ``CNT_REPLAYS``, and ``ERR_LO
 count including it, saturated at 255. Because the count only changes when a flit arrives, it is
 held while the reverse direction delivers no flit.
 
-A replay resends only pairs that are still unacknowledged. An acknowledgement that arrives
-during a replay and passes the replay point moves the replay point to the new oldest
-unacknowledged pair, and one that falls short of it leaves the replay point in place.
+An acknowledgement that arrives during a replay and passes the replay point moves the replay
+point to the new oldest unacknowledged pair, and one that falls short of it leaves the replay
+point in place. Because the transmitter chooses each flit from flags registered a cycle earlier,
+a pair whose acknowledgement arrives in cycle m can still be loaded in cycle m + 1 and is then
+sent once more as a duplicate, which the peer discards.
 
 A go-back takes effect at the next load of the flit register. A flit already offered and held by
 the PHY is sent first, so it may reach the peer as a flit ahead of the replay.
@@ -520,12 +534,14 @@ ignored without an error. The C header ``sw/bhr_d2d_regs.h`` gives the same map.
      - ``CNT_BUBBLES``
      - RO
      - 0
-     - Bubble pairs handed to the ring while up
+     - Bubble pairs handed to the ring while up, each counted as its second beat goes out. A
+       bubble pair whose first beat goes out in the cycle of a down cause is not counted.
    * - 0x03C
      - ``BUF_HWM``
      - RO
      - 0
-     - [15:0] most pairs held in the transmit buffer (waiting and unacknowledged)
+     - [15:0] most pairs held in the transmit buffer (waiting and unacknowledged). A pair still
+       counts as held in the cycle after the one in which its acknowledgement arrives.
 
 The counters are 32 bits and saturate. ``CNT_CTRL.freeze`` holds every counter and ``BUF_HWM``,
 and ``CNT_CTRL.clear`` sets them all to zero. ``STATUS[1]`` and the down cause stay until reset.
@@ -547,10 +563,11 @@ Simultaneous events
      - One go-back and one retry.
    * - A NAK naming the number already gone back to
      - The NAK is ignored. A timeout in the same cycle still goes back.
-   * - A flit whose ``ack`` moves and a go-back (its own NAK or a timeout)
+   * - A flit whose ``ack`` moves and a go-back
      - The acknowledgement is applied first: pairs are freed, the retry count, the timer and the
        recorded go-back number clear. The go-back then starts from the new oldest unacknowledged
-       pair and counts as retry 1. A flit that moves the acknowledgement never times out.
+       pair and counts as retry 1. A pair freed in that cycle can still be loaded in it and sent
+       once more as a duplicate (see Replay).
    * - A NAK whose ``ack`` moves the acknowledgement
      - Applied as above, then honoured, since the new number has not been gone back to.
    * - A go-back that would exceed the retry limit and a moving acknowledgement
@@ -571,7 +588,8 @@ Simultaneous events
    * - ``CNT_CTRL.clear`` and a counter increment or ``BUF_HWM`` update
      - The counter reads 0 afterwards, and the increment is lost.
    * - ``CNT_CTRL.freeze`` and a counter increment
-     - The counter holds.
+     - The increment in the cycle of the freeze write is still counted. Freeze acts from the next
+       cycle.
    * - A write to ``CTRL.retry_limit`` or ``ACK_TIMEOUT`` and a retry or timer step
      - The step uses the old value.
 
@@ -619,9 +637,11 @@ Errors and outcomes
 Reset
 -----
 
-While ``rst_ni`` is low no port accepts a transfer, ``phy_tx_valid_o`` and ``link_up_o`` are low,
-and ``ring_rx_beat_o`` is a bubble with ``pair_head`` low. After reset every queue and buffer is
-empty and every register holds its reset value.
+Both instances of every link and every slice of the device must leave reset in the same clock
+cycle, because the framing and the remote-read latency depend on it. While ``rst_ni`` is low no
+port accepts a transfer, ``phy_tx_valid_o`` and ``link_up_o`` are low, and ``ring_rx_beat_o`` is
+a bubble with ``pair_head`` low. After reset every queue and buffer is empty and every register
+holds its reset value.
 
 Protocol model
 --------------

@@ -1314,6 +1314,7 @@
         found = 1'b0;
         run_order_test(test_name, found);
         if (!found) run_load_test(test_name, found);
+        if (!found) run_stress_test(test_name, found);
         if (!found) begin
           tb_fail($sformatf("unknown test %s", test_name));
           done = 1'b0;

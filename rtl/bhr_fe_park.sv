@@ -48,7 +48,8 @@ module bhr_fe_park
     input logic      memerr_valid_i,
     input mshr_idx_t memerr_idx_i,
 
-    // Parked-line lookup, line at P0, result at P2
+    // Parked-line lookup, line at P0, result at P2. A replay finds only the older requests of its
+    // line, a new request every one.
     input  logic  pklkp_valid_i,
     input  line_t pklkp_line_i,
     output logic  pklkp_hit_o,
@@ -123,6 +124,9 @@ module bhr_fe_park
   line_t pk_line_q;
   logic pk_hit_q;
   logic pk_hit_d;
+  logic pk_replay_q;
+  slot_t pk_slot_q;
+  slot_mask_t pk_older;
   line_t pk_line_p2_q;
   line_t pk_line_p3_q;
 
@@ -415,18 +419,28 @@ module bhr_fe_park
 
   assign hpark_done_o = hpark_done_q;
 
-  // Parked-line lookup: compare at P1 against the slots left after this cycle's P2 updates
-  assign pk_hit_d = ((pk_match & ~served_mask) != '0) || (park_valid_i && (push_line == pk_line_q));
+  // Parked-line lookup: compare at P1 against the slots left after this cycle's P2 updates. A
+  // replay must stay while an older request of its line is still parked, including one that
+  // stayed after this replay was issued, so it looks at its own slot's elders instead of the line.
+  assign pk_older = same_q[pk_slot_q] & older_than[pk_slot_q] & valid_q & ~served_mask;
+  assign pk_hit_d = pk_replay_q ? (pk_older != '0) :
+      (((pk_match & ~served_mask) != '0) || (park_valid_i && (push_line == pk_line_q)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pk_valid_q <= 1'b0;
-      pk_line_q  <= '0;
-      pk_hit_q   <= 1'b0;
+      pk_valid_q  <= 1'b0;
+      pk_line_q   <= '0;
+      pk_replay_q <= 1'b0;
+      pk_slot_q   <= '0;
+      pk_hit_q    <= 1'b0;
     end else begin
-      pk_valid_q <= pklkp_valid_i;
+      pk_valid_q  <= pklkp_valid_i;
+      pk_replay_q <= preplay_valid_o && preplay_ready_i;
       if (pklkp_valid_i) begin
         pk_line_q <= pklkp_line_i;
+      end
+      if (preplay_valid_o && preplay_ready_i) begin
+        pk_slot_q <= out_slot_q;
       end
       pk_hit_q <= pk_valid_q && pk_hit_d;
     end
@@ -456,6 +470,13 @@ module bhr_fe_park
       clk_i, rst_ni)
   `BHR_ASSERT(park_error_only_valid, (error_q & ~valid_q) == '0, clk_i, rst_ni)
   `BHR_ASSERT(park_one_hold_round, !(hpark_start_i && hold_active_q), clk_i, rst_ni)
+  `BHR_ASSERT(
+      park_replay_looked_up,
+      !(preplay_valid_o && preplay_ready_i) || (pklkp_valid_i && (pklkp_line_i == line_q[out_slot_q])),
+      clk_i, rst_ni)
+  `BHR_ASSERT(park_replay_slot_issued,
+              !pk_replay_q || (valid_q[pk_slot_q] && (state_q[pk_slot_q] == SLOT_ISSUED)), clk_i,
+              rst_ni)
   `BHR_ASSERT_ONEHOT0(park_pick_onehot, pick, clk_i, rst_ni)
   `BHR_ASSERT_HANDSHAKE(park_replay_handshake, preplay_valid_o, preplay_ready_i, {
                         preplay_o, preplay_slot_o, preplay_hold_o, preplay_cause_o, preplay_error_o

@@ -213,7 +213,6 @@ module bhr_pipe
   way_mask_t p2_hit;
   way_mask_t p2_exclude;
   logic [PlruW-1:0] p2_plru;
-  logic p2_follow_stay;
   logic p2_data_wr;
   logic [SectorsPerLine-1:0] p2_data_rd;
   logic p2_wrd;
@@ -247,8 +246,6 @@ module bhr_pipe
   line_data_t data_wdata;
   line_data_t p3_array;
   line_data_t p4_line;
-  logic p5_stay_q;
-  line_t p5_line_q;
 
   // Fields the pipeline carries along without reading in every stage
   logic unused_fields;
@@ -355,8 +352,6 @@ module bhr_pipe
       p2_match_q <= '0;
       p2_hit_q <= '0;
       p2_pers_q <= '0;
-      p5_stay_q <= 1'b0;
-      p5_line_q <= '0;
     end else begin
       p1_q <= p0_op;
       p2_q <= p1_q;
@@ -369,8 +364,6 @@ module bhr_pipe
       p2_match_q <= p1_match;
       p2_hit_q <= p1_hit;
       p2_pers_q <= p1_pers;
-      p5_stay_q <= p4_q.valid && p4_act_q.stay;
-      p5_line_q <= p4_q.line;
     end
   end
 
@@ -412,12 +405,6 @@ module bhr_pipe
       .upd_way_i  (p3_act_q.way)
   );
 
-  // A replay behind a replay of its line that stayed parked stays too
-  assign p2_follow_stay = p2_q.replay &&
-                          ((p3_q.valid && p3_act_q.stay && (p3_q.line == p2_q.line)) ||
-                           (p4_q.valid && p4_act_q.stay && (p4_q.line == p2_q.line)) ||
-                           (p5_stay_q && (p5_line_q == p2_q.line)));
-
   bhr_pipe_decide #(
       .ATOMICS_EN(ATOMICS_EN)
   ) u_decide (
@@ -431,7 +418,6 @@ module bhr_pipe
       .replay_hold_i    (p2_q.replay_hold),
       .replay_cause_i   (p2_q.replay_cause),
       .replay_error_i   (p2_q.replay_error),
-      .follow_stay_i    (p2_follow_stay),
       .line_i           (p2_q.line),
       .set_i            (p2_q.set),
       .tgt_i            (p2_q.tgt),

@@ -20,7 +20,6 @@ module bhr_pipe_decide
     input logic           replay_hold_i,
     input park_cause_e    replay_cause_i,
     input logic           replay_error_i,
-    input logic           follow_stay_i,
     input line_t          line_i,
     input set_t           set_i,
     input mshr_target_t   tgt_i,
@@ -536,7 +535,8 @@ module bhr_pipe_decide
           if (!replay_i && pklkp_hit_i) begin
             park_o  = 1'b1;
             mneed_o = mshr && !is_load && (view_i.need == NEED_READ);
-          end else if (replay_i && follow_stay_i) begin
+          end else if (replay_i && pklkp_hit_i) begin
+            // Keep behind an older parked request of the line
             stay_o = 1'b1;
           end else if ((hold_mode && view_i.error) || (replay_i && replay_error_i)) begin
             // Answer a request parked behind a failed memory read with the error, in the hold or

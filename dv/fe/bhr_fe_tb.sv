@@ -111,6 +111,7 @@ module bhr_fe_tb;
   int unsigned drain_rate;
   int unsigned discard_rate;
   int unsigned active_lines;
+  int unsigned hold_stay_rate;
   bit reset_mid;
 
   // Reference state
@@ -150,6 +151,7 @@ module bhr_fe_tb;
   int unsigned n_replay_on_wcb;
   int unsigned n_hold_round;
   int unsigned n_hold_replay;
+  int unsigned n_replay_behind;
   int unsigned n_retire_wake;
   int unsigned n_release_wait;
   int unsigned n_release_parked;
@@ -526,6 +528,18 @@ module bhr_fe_tb;
     return ids.size();
   endfunction
 
+  // Parked requests of a line accepted before the given one
+  function automatic int count_older(line_t line, xbar_id_t id);
+    int count;
+    count = 0;
+    foreach (parked[other]) begin
+      if (other != id && parked[other].line == line && parked[other].age < parked[id].age) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
   // Wake the reference's parked requests on an event
   function automatic void wake_parked(bit retire, int retire_mshr, bit wcb_event);
     foreach (parked[id]) begin
@@ -572,8 +586,8 @@ module bhr_fe_tb;
       cause = PARK_ON_MSHR;
       cause_mshr = m;
     end
-    if (op.src == SRC_NEW && pklkp_hit) return;
-    if (op.hold && hold_stayed) return;
+    if (pklkp_hit) return;
+    if (op.hold && $urandom_range(99) < hold_stay_rate) return;
     if (m >= 0 && !op.hold) begin
       if (req.op == OP_LOAD && mshr[m].targets.size() < TbTargets && mshr[m].phase == 0) begin
         mshr[m].targets.push_back(req.id);
@@ -770,12 +784,25 @@ module bhr_fe_tb;
 
     // P2: decide, park or report the replay's outcome
     op = stage[2];
-    if (op.src == SRC_NEW || op.src == SRC_REPLAY) begin
+    if (op.src == SRC_NEW) begin
       // The parked-line lookup sees every park and free before this cycle
       expect_true(
           $sformatf(
           "pklkp_hit %b for line %0h with %0d parked", pklkp_hit, op.line, count_parked(op.line)),
           pklkp_hit == (count_parked(op.line) != 0));
+    end
+    if (op.src == SRC_REPLAY && parked.exists(op.req.req.id)) begin
+      // A replay finds only the requests of its line parked before it
+      expect_true($sformatf(
+                  "pklkp_hit %b for replay id %0d with %0d older parked",
+                  pklkp_hit,
+                  op.req.req.id,
+                  count_older(
+                      op.line, op.req.req.id
+                  )), pklkp_hit == (count_older(op.line, op.req.req.id) != 0));
+      if (count_older(op.line, op.req.req.id) != 0) n_replay_behind++;
+    end
+    if (op.src == SRC_NEW || op.src == SRC_REPLAY) begin
       op.respond = 1'b0;
       decide(op, serve, cause, cause_mshr);
       // A store counts as done in the cycle it merges
@@ -814,6 +841,8 @@ module bhr_fe_tb;
                       count_parked(op.line) <= ParkLineMax);
         end
       end else begin
+        expect_true($sformatf("replay id %0d performed ahead of an older request of its line",
+                              op.req.req.id), !serve || count_older(op.line, op.req.req.id) == 0);
         presult_valid  = 1'b1;
         presult_slot   = op.slot;
         presult_served = serve;
@@ -1230,9 +1259,10 @@ module bhr_fe_tb;
     drain_rate = 10;
     discard_rate = 20;
     active_lines = NumLines;
+    hold_stay_rate = 0;
     reset_mid = 1'b0;
     case (test_name)
-      "park": begin
+      "park", "park_order": begin
         n_requests = 1500;
         active_lines = 2;
         store_weight = 60;
@@ -1240,6 +1270,8 @@ module bhr_fe_tb;
         release_weight = 4;
         mshr_life_max = 200;
         drain_rate = 4;
+        // Requests of a hold round that stay, as one without a response slot would
+        if (test_name == "park_order") hold_stay_rate = 30;
       end
       "release": begin
         store_weight = 50;
@@ -1319,6 +1351,10 @@ module bhr_fe_tb;
              max_side_latency);
     $display("side answers %0d (malformed %0d), response stalls %0d", n_side, n_malformed,
              n_rsp_stall);
+    $display("replays behind an older request of their line %0d", n_replay_behind);
+    if (test_name == "park_order") begin
+      expect_true("no replay met an older request of its line still parked", n_replay_behind != 0);
+    end
     if (test_name == "park") begin
       expect_true(
           "park cases not reached",

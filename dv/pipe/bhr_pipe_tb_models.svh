@@ -382,6 +382,11 @@ bit pk_hold[ParkEntries];
 park_cause_e pk_issue_cause[ParkEntries];
 bit replay_block;
 bit block_after_stay;
+bit hold_round;
+int round_gap;
+bit replay_staged;
+longint replay_offer_at;
+bit park_rslot_block;
 longint pk_since[ParkEntries];
 longint park_seq;
 int pk_count;
@@ -643,6 +648,10 @@ line_t pl1_line;
 line_t pl2_line;
 line_t pk1_line;
 line_t pk2_line;
+bit pk1_replay;
+bit pk2_replay;
+int pk1_slot;
+int pk2_slot;
 bit force_partial;
 bit force_all;
 bit traffic_on;
@@ -836,6 +845,14 @@ task automatic handle_outputs();
   if (s.presult_valid) begin
     slot = int'(s.presult_slot);
     if (!pk_valid[slot] || !pk_inflight[slot]) fail("result for a parked request not replayed");
+    // Requests of one line are performed in the order they were accepted
+    for (int j = 0; j < ParkEntries; j++) begin
+      if (s.presult_served && j != slot && pk_valid[j] && pk_age[j] < pk_age[slot] &&
+          addr_line(pk_fe[j].req.addr) == addr_line(pk_fe[slot].req.addr)) begin
+        fail($sformatf("replay id %0d performed ahead of older parked id %0d of its line",
+                       pk_fe[slot].req.id, pk_fe[j].req.id));
+      end
+    end
     // A served replay names an MSHR exactly when it joined or allocated one
     if (s.presult_served) begin
       if (s.malloc_valid || s.mtgt_valid) begin
@@ -1184,6 +1201,7 @@ task automatic run_events();
         end else if (all_served(idx)) begin
           m_phase[idx] = PhasePark;
           m_hpark[idx] = 0;
+          if (park_rslot_block) rslot_block = 1;
         end else begin
           for (int t = 0; t < m_served[idx].size(); t++) begin
             if (!m_served[idx][t] && !hold_valid) issue_hold(idx, HOLD_TARGET, t);
@@ -1298,6 +1316,16 @@ task automatic pick_replay();
           ) == line && (pk_inflight[j] || pk_age[j] < pk_age[i]))
         oldest = 0;
     end
+    // A hold round goes on behind older requests of the round still in flight
+    if (hold_round && in_hold) begin
+      oldest = 1;
+      for (int j = 0; j < ParkEntries; j++) begin
+        if (pk_valid[j] && addr_line(
+                pk_fe[j].req.addr
+            ) == line && pk_age[j] < pk_age[i] && !pk_inflight[j])
+          oldest = 0;
+      end
+    end
     if (!oldest) continue;
     case (pk_cause[i])
       PARK_ON_MSHR: wake = in_hold || !m_valid[pk_mshr[i]] || m_line[pk_mshr[i]] != line;
@@ -1313,6 +1341,17 @@ task automatic pick_replay();
   end
   if (best >= 0) begin
     preplay_valid = 1;
+    // A round replay is committed when picked and offered after a delay, as one waiting for its
+    // turn at the pipeline would be
+    if (hold_round && best_hold) begin
+      pk_inflight[best] = 1;
+      pk_issue_cause[best] = pk_cause[best];
+      if (round_gap > 0) begin
+        preplay_valid = 0;
+        replay_staged = 1;
+        replay_offer_at = now + round_gap;
+      end
+    end
     preplay = pk_fe[best];
     preplay_slot = ParkIdxW'(best);
     preplay_hold = best_hold;
@@ -1336,6 +1375,10 @@ task automatic drive_lookups();
   pl1_line = s.plkp_line;
   pk2_line = pk1_line;
   pk1_line = s.pklkp_line;
+  pk2_replay = pk1_replay;
+  pk2_slot = pk1_slot;
+  pk1_replay = n_preplay_hs;
+  pk1_slot = int'(preplay_slot);
 
   idx = mshr_find(lk2_line);
   mlkp_view = '0;
@@ -1381,6 +1424,14 @@ task automatic drive_lookups();
   plkp_hit = pers_on && (lines[pers_lno] == pl2_line);
   plkp_winner = slice_id_t'(5);
   pklkp_hit = (pk_find_line(pk2_line) >= 0);
+  if (pk2_replay) begin
+    pklkp_hit = 0;
+    for (int j = 0; j < ParkEntries; j++) begin
+      if (pk_valid[j] && j != pk2_slot && pk_age[j] < pk_age[pk2_slot] &&
+          addr_line(pk_fe[j].req.addr) == pk2_line)
+        pklkp_hit = 1;
+    end
+  end
 endtask
 
 // Drive the sources for the coming cycle; a valid stays up until taken
@@ -1397,7 +1448,14 @@ task automatic drive_sources();
   end
   if (n_hold_hs) hold_valid = 0;
   if (n_preplay_hs) preplay_valid = 0;
-  if (!preplay_valid) pick_replay();
+  if (replay_staged) begin
+    if (now >= replay_offer_at) begin
+      preplay_valid = 1;
+      replay_staged = 0;
+    end
+  end else if (!preplay_valid) begin
+    pick_replay();
+  end
   if (n_pfwd_hs) pfwd_valid = 0;
   if (!pfwd_valid && fq.size() > 0) begin
     pfwd_valid = 1;
@@ -1657,6 +1715,7 @@ initial begin
     "err": test_err();
     "pers": test_pers();
     "replay_cause": test_replay_cause();
+    "order_hold": test_order_hold();
     default: test_random();
   endcase
 
@@ -2058,3 +2117,57 @@ task automatic test_replay_cause();
   $display("replay cause: any-MSHR replay kept transient, retired-MSHR replay escalated");
   finish_directed();
 endtask
+
+// A store parked behind an atomic stays parked while the atomic stays in the hold, even when it
+// reaches P2 long after the atomic
+task automatic test_order_hold();
+  fe_req_t atomic;
+  fe_req_t store;
+  int idx;
+  int waited;
+  quiet();
+  deliver_min = 30;
+  deliver_max = 30;
+  force_all = 1;
+  hold_round = 1;
+  round_gap = 6;
+  park_rslot_block = 1;
+  send_req(make_req(10, OP_LOAD, SCOPE_CHIPLET, 1'b0));
+  wait_cycles(4);
+  atomic = make_req(10, OP_ATOMIC, SCOPE_DEVICE, 1'b0);
+  atomic.req.amo_op = AMO_ADD;
+  atomic.req.amo_size = AMO_SIZE_64;
+  atomic.req.addr[SectorOffsetW-1:0] = SectorOffsetW'(16);
+  send_req(atomic);
+  store = make_req(10, OP_STORE, SCOPE_DEVICE, 1'b0);
+  store.req.mask = '1;
+  send_req(store);
+  wait_cycles(20);
+  if (pk_count != 2) fail($sformatf("%0d requests parked behind the load, expected 2", pk_count));
+
+  // The hold answers the load, then no response slot is left for the atomic
+  waited = 0;
+  while (!rslot_block && waited < 2000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (!rslot_block) fail("hold never reached its parked requests");
+  $display("cycle %0d: parked round of the hold started without response slots", now);
+  waited = 0;
+  do begin
+    @(posedge clk);
+    idx = mshr_find(lines[10]);
+    waited++;
+  end while (idx >= 0 && waited < 2000);
+  if (idx >= 0) fail("MSHR did not retire after its hold");
+  $display("cycle %0d: MSHR retired with %0d requests parked", now, pk_count);
+  if (wcb_find(lines[10]) >= 0) fail("store merged while the older atomic stayed parked");
+  park_rslot_block = 0;
+  rslot_block = 0;
+  hold_round = 0;
+  wait_answered(4000);
+  $display("ordered hold round: atomic and store answered in acceptance order");
+  force_all = 0;
+  finish_directed();
+endtask
+

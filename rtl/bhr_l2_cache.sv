@@ -148,6 +148,7 @@ module bhr_l2_cache
   need_e malloc_need;
   logic malloc_escalate;
   logic malloc_target_valid;
+  logic read_miss;
   mshr_target_t malloc_target;
   logic mtgt_valid;
   mshr_idx_t mtgt_idx;
@@ -461,6 +462,7 @@ module bhr_l2_cache
       .dtag_wr_way_o        (dtag_wr_way_o),
       .dtag_wr_o            (dtag_wr_o),
       .proto_err_o          (proto_err_o),
+      .read_miss_o          (read_miss),
       .events_o             (pipe_events_o)
   );
 
@@ -541,7 +543,7 @@ module bhr_l2_cache
     if (!rst_ni) begin
       events_o <= '0;
     end else begin
-      events_o.read_miss <= malloc_valid && malloc_target_valid && (malloc_target.op == OP_LOAD);
+      events_o.read_miss <= read_miss;
       events_o.load_join <= mtgt_valid && (mtgt.op == OP_LOAD);
       events_o.store_merge <= wmerge_valid;
       events_o.wcb_drain <= wfree_valid;

@@ -176,6 +176,7 @@ module bhr_pipe
     output err_event_t proto_err_o,
 
     // Performance events
+    output logic         read_miss_o,
     output pipe_events_t events_o
 );
 
@@ -518,6 +519,11 @@ module bhr_pipe
   assign mtgt_o = p2_q.tgt;
   assign mneed_write_valid_o = p2_q.valid && p2_mneed;
   assign mneed_write_idx_o = mlkp_view_i.idx;
+
+  // Loads that allocate an MSHR, and parked loads answered with a read error, which never join
+  // or allocate one
+  assign read_miss_o = (malloc_valid_o && malloc_target_valid_o && (malloc_target_o.op == OP_LOAD)) ||
+      (p2_q.valid && p2_q.replay && (p2_q.tgt.op == OP_LOAD) && p2_act.respond_error);
 
   // Parking and replay results
   assign park_valid_o = p2_q.valid && p2_park;

@@ -180,6 +180,8 @@ module bhr_pipe_tb;
   way_t dtag_wr_way;
   dup_tag_t dtag_wr;
   err_event_t proto_err;
+  logic read_miss;
+  pipe_events_t events;
 
   bhr_pipe #(
       .ATOMICS_EN(1'b1)
@@ -322,7 +324,9 @@ module bhr_pipe_tb;
       .dtag_wr_set_o        (dtag_wr_set),
       .dtag_wr_way_o        (dtag_wr_way),
       .dtag_wr_o            (dtag_wr),
-      .proto_err_o          (proto_err)
+      .proto_err_o          (proto_err),
+      .read_miss_o          (read_miss),
+      .events_o             (events)
   );
 
   `include "bhr_pipe_tb_models.svh"

@@ -270,6 +270,8 @@ typedef struct {
   line_t plkp_line;
   logic pklkp_valid;
   line_t pklkp_line;
+  logic read_miss;
+  logic read_hit;
 } outs_t;
 
 outs_t s;
@@ -354,6 +356,8 @@ task automatic sample_outputs();
   s.plkp_line = plkp_line;
   s.pklkp_valid = pklkp_valid;
   s.pklkp_line = pklkp_line;
+  s.read_miss = read_miss;
+  s.read_hit = events.read_hit;
 endtask
 
 task automatic fail(string msg);
@@ -387,6 +391,8 @@ int round_gap;
 bit replay_staged;
 longint replay_offer_at;
 bit park_rslot_block;
+int loads_accepted;
+int loads_counted;
 longint pk_since[ParkEntries];
 longint park_seq;
 int pk_count;
@@ -777,6 +783,7 @@ task automatic handle_outputs();
     p.want = accept_req(xreq, lno);
     pend[int'(xreq.req.id)] = p;
     born_at[int'(xreq.req.id)] = now;
+    if (xreq.req.op == OP_LOAD) loads_accepted++;
     void'(gen_q.pop_front());
     issued++;
   end
@@ -842,6 +849,11 @@ task automatic handle_outputs();
       end
     end
   end
+  // Every accepted load is counted once, as a hit, a miss or a join
+  if (s.read_hit) loads_counted++;
+  if (s.read_miss) loads_counted++;
+  if (s.mtgt_valid && s.mtgt.op == OP_LOAD) loads_counted++;
+
   if (s.presult_valid) begin
     slot = int'(s.presult_slot);
     if (!pk_valid[slot] || !pk_inflight[slot]) fail("result for a parked request not replayed");
@@ -1389,6 +1401,7 @@ task automatic drive_lookups();
     mlkp_view.targets_full = (m_tgt[idx].size() >= TargetsPerMshr);
     mlkp_view.in_hold = (m_phase[idx] != PhaseWait);
     mlkp_view.way = m_way[idx];
+    mlkp_view.error = m_err[idx];
   end
   mlkp_busy_ways = '0;
   for (int i = 0; i < NumMshrs; i++) begin
@@ -1716,6 +1729,7 @@ initial begin
     "pers": test_pers();
     "replay_cause": test_replay_cause();
     "order_hold": test_order_hold();
+    "err_parked": test_err_parked();
     default: test_random();
   endcase
 
@@ -1728,6 +1742,8 @@ initial begin
       n_evict, n_writeback, n_snoop_reply, n_pfwd_reply);
   $display("clean misses %0d", clean_misses);
   if (store_dones != merged_stores) fail("store_done count differs from merged stores");
+  $display("loads accepted %0d, counted as hit, miss or join %0d", loads_accepted, loads_counted);
+  if (loads_counted != loads_accepted) fail("accepted loads not each counted once");
   if (errors == 0) $display("TEST PASSED");
   else $display("TEST FAILED: %0d errors", errors);
   $finish;
@@ -2171,3 +2187,36 @@ task automatic test_order_hold();
   finish_directed();
 endtask
 
+// Parked loads answered with a read error are counted, as misses
+task automatic test_err_parked();
+  fe_req_t atomic;
+  int first_id;
+  quiet();
+  deliver_min = 30;
+  deliver_max = 30;
+  force_error = 1;
+  send_req(make_req(11, OP_LOAD, SCOPE_CHIPLET, 1'b0));
+  first_id = last_id();
+  error_ok[first_id] = 1;
+  wait_cycles(4);
+  atomic = make_req(11, OP_ATOMIC, SCOPE_DEVICE, 1'b0);
+  send_req(atomic);
+  error_ok[last_id()] = 1;
+  send_req(make_req(11, OP_LOAD, SCOPE_CHIPLET, 1'b1));
+  error_ok[last_id()] = 1;
+  send_req(make_req(11, OP_LOAD, SCOPE_CHIPLET, 1'b0));
+  error_ok[last_id()] = 1;
+  wait_cycles(20);
+  if (pk_count != 3) fail($sformatf("%0d requests parked behind the load, expected 3", pk_count));
+  wait_answered(3000);
+  if (memerrs == 0) fail("memory error not reported to the MSHR");
+  force_error = 0;
+  error_ok.delete();
+  wait_idle(2000, "error");
+  $display("parked loads after a read error: %0d loads accepted, %0d counted", loads_accepted,
+           loads_counted);
+  if (loads_counted != loads_accepted) fail("a load answered with the error was not counted");
+  send_req(make_req(11, OP_LOAD, SCOPE_CHIPLET, 1'b1));
+  wait_answered(3000);
+  finish_directed();
+endtask

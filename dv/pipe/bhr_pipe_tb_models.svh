@@ -2191,6 +2191,7 @@ endtask
 task automatic test_err_parked();
   fe_req_t atomic;
   int first_id;
+  line_data_t kept_value;
   quiet();
   deliver_min = 30;
   deliver_max = 30;
@@ -2199,6 +2200,7 @@ task automatic test_err_parked();
   first_id = last_id();
   error_ok[first_id] = 1;
   wait_cycles(4);
+  kept_value = chiplet_val[11];
   atomic = make_req(11, OP_ATOMIC, SCOPE_DEVICE, 1'b0);
   send_req(atomic);
   error_ok[last_id()] = 1;
@@ -2212,6 +2214,8 @@ task automatic test_err_parked();
   if (memerrs == 0) fail("memory error not reported to the MSHR");
   force_error = 0;
   error_ok.delete();
+  // The atomic answered with the error never took effect
+  chiplet_val[11] = kept_value;
   wait_idle(2000, "error");
   $display("parked loads after a read error: %0d loads accepted, %0d counted", loads_accepted,
            loads_counted);

@@ -383,12 +383,12 @@ same map.
      - ``CNT_READ_HIT``
      - RO
      - 0
-     - Loads answered at the pass that settles them, without a miss or a join
+     - Loads answered from the cache at the pass that settles them
    * - 0x044
      - ``CNT_READ_MISS``
      - RO
      - 0
-     - Loads that allocate an MSHR
+     - Loads that allocate an MSHR, and parked loads answered with a read error
    * - 0x048
      - ``CNT_LOAD_JOIN``
      - RO
@@ -501,7 +501,7 @@ Every load accepted by the port is counted exactly once in ``CNT_READ_HIT``,
 parks and is replayed is counted at the replay that settles it, and an MSHR target replayed
 in a hold is not counted again. A load that joined or allocated a miss counts there when the
 miss ends with a read error, and a load that parked and is answered with a read error counts in
-``CNT_READ_HIT``.
+``CNT_READ_MISS``.
 ``CNT_READ_HIT`` + ``CNT_READ_MISS`` + ``CNT_LOAD_JOIN`` therefore equals the accepted loads
 (malformed loads are answered on the side path and never counted). A load that parked behind
 a miss and is replayed during that miss's hold counts as a hit when the hold answers it from the

@@ -14,7 +14,7 @@ module bhr_fe_release
     input logic rst_ni,
     // verilator lint_on SYNCASYNCNET
 
-    // Decisions at the front end's decode stage
+    // Stores and device releases at acceptance
     input  logic     store_valid_i,
     output logic     epoch_o,
     input  logic     rel_valid_i,
@@ -69,7 +69,7 @@ module bhr_fe_release
     return (int'(ptr) == int'(Depth) - 1) ? '0 : ptr + 1'b1;
   endfunction
 
-  // Count stores of each epoch from decode to completion; decode keeps acceptance order
+  // Count stores of each epoch from acceptance to completion
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       store_cnt_d[e] = store_cnt_q[e] + store_cnt_t'(store_valid_i && (epoch_q == 1'(e))) -
@@ -77,12 +77,13 @@ module bhr_fe_release
     end
   end
 
-  // A release with no store and no buffered entry to wait for is answered at once. A queued
-  // release may reuse an epoch only once every store of that epoch has completed.
-  assign rel_fast_o = (count_q == '0) && (store_cnt_q[epoch_q] == '0) && (wcb_valid_i == '0) &&
+  // A release with no store and no buffered entry to wait for is answered at once, even ahead of
+  // queued releases, because every store before those is then visible too. A queued release may
+  // reuse an epoch only once every store of that epoch has completed.
+  assign rel_fast_o = (store_cnt_q[0] == '0) && (store_cnt_q[1] == '0) && (wcb_valid_i == '0) &&
       (wcb_discarded_i == '0);
   assign rel_ready_o = (int'(count_q) < int'(Depth)) && (store_cnt_q[!epoch_q] == '0);
-  assign push = rel_valid_i && !rel_fast_o && rel_ready_o;
+  assign push = rel_valid_i && rel_ready_o;
   assign pop = ans_valid_o && ans_ready_i;
   assign epoch_o = epoch_q;
 
@@ -165,7 +166,7 @@ module bhr_fe_release
       rel_store_cnt_underflow,
       !(store_done_valid_i && !(store_valid_i && (epoch_q == store_done_epoch_i)) && (store_cnt_q[store_done_epoch_i] == '0)),
       clk_i, rst_ni)
-  `BHR_ASSERT(rel_push_when_ready, !(rel_valid_i && !rel_fast_o) || rel_ready_o, clk_i, rst_ni)
+  `BHR_ASSERT(rel_push_when_ready, !rel_valid_i || rel_ready_o, clk_i, rst_ni)
   `BHR_ASSERT(rel_no_store_with_release, !(rel_valid_i && store_valid_i), clk_i, rst_ni)
   `BHR_ASSERT_HANDSHAKE(rel_ans_handshake, ans_valid_o, ans_ready_i, {ans_id_o, ans_error_o},
                         clk_i, rst_ni)

@@ -97,17 +97,16 @@ module bhr_frontend
   localparam int unsigned RspSlots = 8;
   localparam int unsigned StoreCntW = 7;
   localparam int unsigned SlotCntW = $clog2(ParkEntries + 1);
+  localparam int unsigned LineCntW = SlotCntW + 1;
   localparam int unsigned InPtrW = $clog2(InDepth);
   localparam int unsigned QueuePtrW = $clog2(QueueDepth);
   localparam int unsigned SidePtrW = $clog2(SideDepth);
   localparam int unsigned RspPtrW = $clog2(RspSlots);
   localparam int unsigned RspCntW = $clog2(RspSlots + 1);
 
-  // Requests of one line that may wait in the replay queue. The admission check below counts
-  // the parked requests of the line plus the requests of the line at P1 and P2 that may still
-  // park, so at most ParkLineMax requests of a line are ever parked. That is one hold round
-  // (HoldParkedMax), and the replay queue cannot overflow because a request enters P0 only
-  // when a free slot remains for it and for each request ahead of it that may still park.
+  // Requests of one line that are parked or may still park. The port closes once a line has
+  // this many, counting its new requests from the input register to P2, so that one hold round
+  // (HoldParkedMax) serves every parked request of the line.
   localparam int unsigned ParkLineMax = HoldParkedMax;
 
   typedef struct packed {
@@ -118,28 +117,19 @@ module bhr_frontend
 
   typedef enum logic [1:0] {
     RSP_SIDE,
+    RSP_ANS,
     RSP_PIPE,
     RSP_WACK
   } rsp_src_e;
 
-  localparam int unsigned NumRspSrc = 3;
+  localparam int unsigned NumRspSrc = 4;
 
-  // Input register
-  xbar_req_t in_q[InDepth];
-  logic [InDepth-1:0] in_loss_q;
-  logic [InPtrW-1:0] in_head_q;
-  logic [InPtrW-1:0] in_tail_q;
-  logic [InPtrW:0] in_cnt_q;
-  logic [InPtrW:0] in_cnt_d;
-  logic in_room_q;
-  logic in_push;
-  logic in_pop;
-  xbar_req_t head;
+  // Port
+  logic ready_q;
+  logic ready_d;
+  logic accept;
 
   // Decode
-  logic head_valid;
-  logic store_loss;
-  logic head_loss;
   logic op_known;
   logic scope_known;
   logic amo_misaligned;
@@ -149,14 +139,32 @@ module bhr_frontend
   logic to_release;
   logic to_pipe;
   logic is_store;
-  logic side_room;
-  logic queue_room;
 
-  // Release tracking
+  // Input register, requests for the pipeline only
+  fe_req_t in_q[InDepth];
+  logic [InPtrW-1:0] in_head_q;
+  logic [InPtrW-1:0] in_tail_q;
+  logic [InPtrW:0] in_cnt_q;
+  logic [InPtrW:0] in_cnt_d;
+  logic in_push;
+  logic in_pop;
+  fe_req_t head;
+  logic head_valid;
+
+  // Device releases
   logic epoch;
+  logic store_loss;
   logic rel_fast;
   logic rel_ready;
+  logic rel_cand;
+  xbar_id_t rel_cand_id;
+  logic rel_fast_ok;
+  logic rel_answer;
   logic rel_valid;
+  logic rel_wait_q;
+  logic rel_wait_d;
+  xbar_id_t rel_wait_id_q;
+  logic rel_wait_loss_q;
   logic store_valid;
   logic ans_valid;
   logic ans_ready;
@@ -168,37 +176,47 @@ module bhr_frontend
   logic [QueuePtrW-1:0] queue_head_q;
   logic [QueuePtrW-1:0] queue_tail_q;
   logic [QueuePtrW:0] queue_cnt_q;
+  logic queue_room;
   logic queue_push;
   logic queue_pop;
   logic queue_skip;
   logic skip_take;
   line_t queue_line;
-  logic [SlotCntW-1:0] line_parked;
   logic [SlotCntW-1:0] park_free;
-  logic [SlotCntW-1:0] line_pending;
   logic [SlotCntW-1:0] may_park;
   logic admit;
 
-  // New requests at P1 and P2 that may still park
+  // New requests and replays at P1 and P2
   logic p1_valid_q;
   line_t p1_line_q;
   logic p2_valid_q;
   line_t p2_line_q;
+  logic rp1_valid_q;
+  line_t rp1_line_q;
+  logic rp2_valid_q;
+  line_t rp2_line_q;
+
+  // Line limit
+  logic full_q;
+  logic full_d;
+  line_t watch_line_q;
+  line_t limit_line;
+  logic [SlotCntW-1:0] line_parked;
+  logic [LineCntW-1:0] line_ahead;
+  logic [LineCntW-1:0] line_count;
+  logic park_here;
+  logic served_here;
 
   // Side answers
   side_rsp_t side_q[SideDepth];
   logic [SidePtrW-1:0] side_head_q;
   logic [SidePtrW-1:0] side_tail_q;
   logic [SidePtrW:0] side_cnt_q;
-  logic side_new_valid;
-  side_rsp_t side_new;
-  logic side_ans_push;
-  logic side_new_push;
+  logic [SidePtrW:0] side_cnt_d;
+  logic side_room;
+  logic side_push;
   logic side_pop;
-  logic side_cand_valid;
-  side_rsp_t side_cand;
-  logic side_from_queue;
-  logic side_from_ans;
+  side_rsp_t side_new;
 
   // Pipeline responses in reserved slots
   logic [RspPtrW-1:0] rsp_head_q;
@@ -215,30 +233,65 @@ module bhr_frontend
   xbar_rsp_t rsp_head;
 
   // Response arbitration and output register
-  logic [NumRspSrc-1:0] arb_req;
-  logic [NumRspSrc-1:0] arb_gnt;
-  rsp_src_e arb_last_q;
+  logic pipe_rsp_valid;
+  logic [NumRspSrc-1:0] rsp_gnt;
+  logic wack_turn_q;
   logic out_load;
   logic out_valid_q;
   xbar_rsp_t out_q;
   xbar_rsp_t out_d;
 
-  // Accept into the input register. Room is registered and stays low for the first cycle after
-  // reset, as the ring stop does, and memory ready gates it directly, so the port opens in the
-  // first cycle that memory ready is high.
-  assign xbar_req_ready_o = in_room_q && mem_ready_i;
-  assign in_push = xbar_req_valid_i && xbar_req_ready_o;
+  // Decode the offered request, so that every kind takes its own path from acceptance on
+  always_comb begin
+    op_known = (xbar_req_i.op <= OP_ACQUIRE);
+    scope_known = (xbar_req_i.scope != 2'd3);
+    if (xbar_req_i.amo_size == AMO_SIZE_64) begin
+      amo_misaligned = (xbar_req_i.addr[2:0] != 3'b0);
+    end else begin
+      amo_misaligned = (xbar_req_i.addr[1:0] != 2'b0);
+    end
+    amo_known = (xbar_req_i.amo_op <= AMO_CAS);
+    malformed = !op_known || !scope_known ||
+        ((xbar_req_i.op == OP_ATOMIC) &&
+         (!ATOMICS_EN || !cfg_i.atomics_en || amo_misaligned || !amo_known));
+    to_side = malformed || (xbar_req_i.op == OP_ACQUIRE) ||
+        ((xbar_req_i.op == OP_RELEASE) && (xbar_req_i.scope != SCOPE_DEVICE));
+    to_release = !malformed && (xbar_req_i.op == OP_RELEASE) && (xbar_req_i.scope == SCOPE_DEVICE);
+    to_pipe = !to_side && !to_release;
+    is_store = to_pipe && (xbar_req_i.op == OP_STORE);
+  end
+
+  // Only the atomics enable is read here
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg_i.timeout, cfg_i.backoff_mask, cfg_i.predictor_en};
+
+  // Open the port for the next cycle only if every path has room for whatever arrives. Ready is
+  // registered, stays low for the first cycle after reset as the ring stop does, and memory
+  // ready gates it directly, so the port opens in the first cycle that memory ready is high.
+  assign xbar_req_ready_o = ready_q && mem_ready_i;
+  assign accept = xbar_req_valid_i && xbar_req_ready_o;
+  assign ready_d = (int'(in_cnt_d) < int'(InDepth)) && (int'(side_cnt_d) < int'(SideDepth)) &&
+      !rel_wait_d && !full_d;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= ready_d;
+    end
+  end
+
+  // Input register
+  assign in_push = accept && to_pipe;
   assign in_cnt_d = in_cnt_q + (InPtrW + 1)'(in_push) - (InPtrW + 1)'(in_pop);
   assign head = in_q[in_head_q];
   assign head_valid = (in_cnt_q != '0);
-  assign head_loss = in_loss_q[in_head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_head_q <= '0;
       in_tail_q <= '0;
       in_cnt_q  <= '0;
-      in_room_q <= 1'b0;
     end else begin
       if (in_push) begin
         in_tail_q <= in_tail_q + 1'b1;
@@ -246,90 +299,43 @@ module bhr_frontend
       if (in_pop) begin
         in_head_q <= in_head_q + 1'b1;
       end
-      in_cnt_q  <= in_cnt_d;
-      in_room_q <= (int'(in_cnt_d) < int'(InDepth));
+      in_cnt_q <= in_cnt_d;
     end
   end
 
+  // Stores take their release epoch at acceptance
   always_ff @(posedge clk_i) begin
     if (in_push) begin
-      in_q[in_tail_q] <= xbar_req_i;
+      in_q[in_tail_q].req   <= xbar_req_i;
+      in_q[in_tail_q].epoch <= epoch;
     end
   end
 
-  // Note a discard or a failed store while a request waits here, for a device release behind it
+  assign store_valid = in_push && is_store;
+
+  // Device releases. One that can neither be answered nor queued waits here with the port
+  // closed, so no later store can join its epoch.
   assign store_loss = (wcb_discarded_i != '0) || (store_done_valid_i && store_done_error_i);
+  assign rel_cand = (accept && to_release) || rel_wait_q;
+  assign rel_cand_id = rel_wait_q ? rel_wait_id_q : xbar_req_i.id;
+  assign rel_fast_ok = rel_fast && !(rel_wait_q && rel_wait_loss_q) && !store_loss;
+  assign rel_answer = rel_cand && rel_fast_ok && side_room;
+  assign rel_valid = rel_cand && !rel_fast_ok && rel_ready;
+  assign rel_wait_d = rel_cand && !rel_answer && !rel_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_loss_q <= '0;
+      rel_wait_q <= 1'b0;
+      rel_wait_id_q <= '0;
+      rel_wait_loss_q <= 1'b0;
     end else begin
-      for (int unsigned i = 0; i < InDepth; i++) begin
-        if (in_push && (in_tail_q == InPtrW'(i))) begin
-          in_loss_q[i] <= 1'b0;
-        end else if (store_loss) begin
-          in_loss_q[i] <= 1'b1;
-        end
+      rel_wait_q <= rel_wait_d;
+      if (rel_wait_d) begin
+        rel_wait_id_q   <= rel_cand_id;
+        rel_wait_loss_q <= (rel_wait_q && rel_wait_loss_q) || store_loss;
       end
     end
   end
-
-  // Decode the head of the input register
-  always_comb begin
-    op_known = (head.op <= OP_ACQUIRE);
-    scope_known = (head.scope != 2'd3);
-    if (head.amo_size == AMO_SIZE_64) begin
-      amo_misaligned = (head.addr[2:0] != 3'b0);
-    end else begin
-      amo_misaligned = (head.addr[1:0] != 2'b0);
-    end
-    amo_known = (head.amo_op <= AMO_CAS);
-    malformed = !op_known || !scope_known ||
-        ((head.op == OP_ATOMIC) &&
-         (!ATOMICS_EN || !cfg_i.atomics_en || amo_misaligned || !amo_known));
-    to_side = malformed || (head.op == OP_ACQUIRE) ||
-        ((head.op == OP_RELEASE) && (head.scope != SCOPE_DEVICE));
-    to_release = !malformed && (head.op == OP_RELEASE) && (head.scope == SCOPE_DEVICE);
-    to_pipe = !to_side && !to_release;
-    is_store = to_pipe && (head.op == OP_STORE);
-  end
-
-  // Dispatch: side answers, device releases, or the queue toward the pipeline
-  assign side_room  = (int'(side_cnt_q) + int'(ans_valid) < int'(SideDepth));
-  assign queue_room = (int'(queue_cnt_q) < int'(QueueDepth));
-
-  always_comb begin
-    in_pop = 1'b0;
-    side_new_valid = 1'b0;
-    rel_valid = 1'b0;
-    queue_push = 1'b0;
-    if (head_valid) begin
-      if (to_side) begin
-        side_new_valid = side_room;
-        in_pop = side_room;
-      end else if (to_release) begin
-        if (rel_fast && !head_loss && !store_loss) begin
-          side_new_valid = side_room;
-          in_pop = side_room;
-        end else begin
-          rel_valid = rel_ready;
-          in_pop = rel_ready;
-        end
-      end else begin
-        queue_push = queue_room && !skip_take;
-        in_pop = queue_room;
-      end
-    end
-  end
-
-  assign store_valid = (queue_push || skip_take) && is_store;
-
-  // Only the atomics enable is read here
-  logic unused_cfg;
-  assign unused_cfg = ^{cfg_i.timeout, cfg_i.backoff_mask, cfg_i.predictor_en};
-  assign side_new.id = head.id;
-  assign side_new.op = head.op;
-  assign side_new.error = malformed;
 
   bhr_fe_release #(
       .Depth    (ReleaseDepth),
@@ -340,8 +346,8 @@ module bhr_frontend
       .store_valid_i     (store_valid),
       .epoch_o           (epoch),
       .rel_valid_i       (rel_valid),
-      .rel_id_i          (head.id),
-      .rel_loss_i        (head_loss),
+      .rel_id_i          (rel_cand_id),
+      .rel_loss_i        (rel_wait_q && rel_wait_loss_q),
       .rel_fast_o        (rel_fast),
       .rel_ready_o       (rel_ready),
       .store_done_valid_i(store_done_valid_i),
@@ -356,7 +362,11 @@ module bhr_frontend
       .ans_error_o       (ans_error)
   );
 
-  // Queue toward the pipeline, stores tagged with their epoch
+  // Move the head into the queue, or offer it to P0 when the queue is empty
+  assign queue_room = (int'(queue_cnt_q) < int'(QueueDepth));
+  assign in_pop = head_valid && queue_room;
+  assign queue_push = in_pop && !skip_take;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_head_q <= '0;
@@ -375,43 +385,106 @@ module bhr_frontend
 
   always_ff @(posedge clk_i) begin
     if (queue_push) begin
-      queue_q[queue_tail_q].req   <= head;
-      queue_q[queue_tail_q].epoch <= epoch;
+      queue_q[queue_tail_q] <= head;
     end
   end
 
-  // A request skips the empty queue and is offered to P0 from the input register
-  assign queue_skip = (queue_cnt_q == '0) && head_valid && to_pipe;
+  assign queue_skip = (queue_cnt_q == '0) && head_valid;
   assign skip_take  = queue_skip && xreq_valid_o && xreq_ready_i;
 
-  // Admit a request only while its line and the replay queue have room for it
   always_comb begin
     xreq_o = queue_q[queue_head_q];
     if (queue_skip) begin
-      xreq_o.req   = head;
-      xreq_o.epoch = epoch;
+      xreq_o = head;
     end
   end
 
+  // Admit a request only while the replay queue has room for it and for each new request ahead
+  // of it that may still park
   assign queue_line = addr_line(xreq_o.req.addr);
-  assign line_pending = line_parked + SlotCntW'(p1_valid_q && (p1_line_q == queue_line)) +
-      SlotCntW'(p2_valid_q && (p2_line_q == queue_line));
   assign may_park = SlotCntW'(p1_valid_q) + SlotCntW'(p2_valid_q) + 1'b1;
-  assign admit = (int'(line_pending) < int'(ParkLineMax)) && (park_free >= may_park);
+  assign admit = (park_free >= may_park);
   assign xreq_valid_o = ((queue_cnt_q != '0) || queue_skip) && admit;
   assign queue_pop = xreq_valid_o && xreq_ready_i && !queue_skip;
 
+  // Track new requests and replays to P2
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-      p1_line_q  <= '0;
-      p2_valid_q <= 1'b0;
-      p2_line_q  <= '0;
+      p1_valid_q  <= 1'b0;
+      p1_line_q   <= '0;
+      p2_valid_q  <= 1'b0;
+      p2_line_q   <= '0;
+      rp1_valid_q <= 1'b0;
+      rp1_line_q  <= '0;
+      rp2_valid_q <= 1'b0;
+      rp2_line_q  <= '0;
     end else begin
-      p1_valid_q <= queue_pop || skip_take;
-      p1_line_q  <= queue_line;
-      p2_valid_q <= p1_valid_q;
-      p2_line_q  <= p1_line_q;
+      p1_valid_q  <= queue_pop || skip_take;
+      p1_line_q   <= queue_line;
+      p2_valid_q  <= p1_valid_q;
+      p2_line_q   <= p1_line_q;
+      rp1_valid_q <= preplay_valid_o && preplay_ready_i;
+      if (preplay_valid_o && preplay_ready_i) begin
+        rp1_line_q <= addr_line(preplay_o.req.addr);
+      end
+      rp2_valid_q <= rp1_valid_q;
+      rp2_line_q  <= rp1_line_q;
+    end
+  end
+
+  // Line limit. Ready does not depend on the offered request, so the port closes to every
+  // request while one line is at the limit. Only an accepted request can take its line there, so
+  // one line is watched at a time. The count is that of the next cycle: parked requests, the one
+  // that parks or leaves the replay queue at P2 now, and new requests from the input register
+  // to P1.
+  assign limit_line = full_q ? watch_line_q : addr_line(xbar_req_i.addr);
+
+  always_comb begin
+    line_ahead = '0;
+    for (int unsigned i = 0; i < InDepth; i++) begin
+      logic [InPtrW-1:0] place;
+      place = InPtrW'(i) - in_head_q;
+      if (({1'b0, place} < in_cnt_q) && (addr_line(in_q[i].req.addr) == limit_line)) begin
+        line_ahead = line_ahead + 1'b1;
+      end
+    end
+    for (int unsigned i = 0; i < QueueDepth; i++) begin
+      logic [QueuePtrW-1:0] place;
+      place = QueuePtrW'(i) - queue_head_q;
+      if (({1'b0, place} < queue_cnt_q) && (addr_line(queue_q[i].req.addr) == limit_line)) begin
+        line_ahead = line_ahead + 1'b1;
+      end
+    end
+    if (p1_valid_q && (p1_line_q == limit_line)) begin
+      line_ahead = line_ahead + 1'b1;
+    end
+  end
+
+  assign line_count  = LineCntW'(line_parked) + line_ahead + LineCntW'(in_push);
+  assign park_here   = park_valid_i && (p2_line_q == limit_line);
+  assign served_here = presult_valid_i && presult_served_i && (rp2_line_q == limit_line);
+
+  // The outcome at P2 comes late in the cycle, so it picks between compares made ahead of it
+  always_comb begin
+    if (park_here) begin
+      full_d = (int'(line_count) + 1 >= int'(ParkLineMax));
+    end else if (served_here) begin
+      full_d = (int'(line_count) >= int'(ParkLineMax) + 1);
+    end else begin
+      full_d = (int'(line_count) >= int'(ParkLineMax));
+    end
+    full_d = full_d && (full_q || in_push);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      full_q <= 1'b0;
+      watch_line_q <= '0;
+    end else begin
+      full_q <= full_d;
+      if (in_push) begin
+        watch_line_q <= limit_line;
+      end
     end
   end
 
@@ -447,33 +520,26 @@ module bhr_frontend
       .pklkp_valid_i   (pklkp_valid_i),
       .pklkp_line_i    (pklkp_line_i),
       .pklkp_hit_o     (pklkp_hit_o),
-      .qry_line_i      (queue_line),
+      .qry_line_i      (limit_line),
       .qry_count_o     (line_parked),
       .free_count_o    (park_free)
   );
 
-  // Side answers: completed releases first, then the decoded request. When the queue is empty
-  // the oldest new answer goes straight to the arbiter, so it leaves two cycles after acceptance.
-  assign ans_ready = (int'(side_cnt_q) < int'(SideDepth));
-  assign side_from_queue = (side_cnt_q != '0);
-  assign side_from_ans = !side_from_queue && ans_valid;
-  assign side_cand_valid = side_from_queue || ans_valid || side_new_valid;
+  // Side answers: acquires, narrow and empty device releases, and malformed requests
+  assign side_room  = (int'(side_cnt_q) < int'(SideDepth));
+  assign side_push  = (accept && to_side) || rel_answer;
+  assign side_cnt_d = side_cnt_q + (SidePtrW + 1)'(side_push) - (SidePtrW + 1)'(side_pop);
 
   always_comb begin
-    if (side_from_queue) begin
-      side_cand = side_q[side_head_q];
-    end else if (ans_valid) begin
-      side_cand.id = ans_id;
-      side_cand.op = OP_RELEASE;
-      side_cand.error = ans_error;
-    end else begin
-      side_cand = side_new;
+    side_new.id = xbar_req_i.id;
+    side_new.op = xbar_req_i.op;
+    side_new.error = malformed;
+    if (rel_answer) begin
+      side_new.id = rel_cand_id;
+      side_new.op = OP_RELEASE;
+      side_new.error = 1'b0;
     end
   end
-
-  assign side_pop = side_from_queue && arb_gnt[RSP_SIDE];
-  assign side_ans_push = ans_valid && ans_ready && !(side_from_ans && arb_gnt[RSP_SIDE]);
-  assign side_new_push = side_new_valid && !(!side_from_queue && !ans_valid && arb_gnt[RSP_SIDE]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -481,21 +547,19 @@ module bhr_frontend
       side_tail_q <= '0;
       side_cnt_q  <= '0;
     end else begin
-      side_tail_q <= side_tail_q + SidePtrW'(side_ans_push) + SidePtrW'(side_new_push);
+      if (side_push) begin
+        side_tail_q <= side_tail_q + 1'b1;
+      end
       if (side_pop) begin
         side_head_q <= side_head_q + 1'b1;
       end
-      side_cnt_q <= side_cnt_q + (SidePtrW + 1)'(side_ans_push) + (SidePtrW + 1)'(side_new_push) -
-          (SidePtrW + 1)'(side_pop);
+      side_cnt_q <= side_cnt_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (side_ans_push) begin
-      side_q[side_tail_q] <= '{id: ans_id, op: OP_RELEASE, error: ans_error};
-    end
-    if (side_new_push) begin
-      side_q[side_tail_q+SidePtrW'(side_ans_push)] <= side_new;
+    if (side_push) begin
+      side_q[side_tail_q] <= side_new;
     end
   end
 
@@ -503,8 +567,8 @@ module bhr_frontend
   assign rslot_avail_o = (int'(rsp_cnt_q) + int'(rsv_cnt_q) < int'(RspSlots));
   // A response that finds the slots empty may go straight to the output register
   assign rsp_direct = (rsp_cnt_q == '0);
-  assign rsp_pop = arb_gnt[RSP_PIPE] && !rsp_direct;
-  assign rsp_push = prsp_valid_i && !(rsp_direct && arb_gnt[RSP_PIPE]);
+  assign rsp_pop = rsp_gnt[RSP_PIPE] && !rsp_direct;
+  assign rsp_push = prsp_valid_i && !(rsp_direct && rsp_gnt[RSP_PIPE]);
 
   // Keep the head slot on the RAM output. The next head is read only once it was written in an
   // earlier cycle, so the read never meets the write of the same slot. A response that fills an
@@ -547,71 +611,59 @@ module bhr_frontend
       .wdata_i(prsp_i)
   );
 
-  // Round-robin arbiter over side answers, pipeline responses and buffer acks
+  // Side answers go first, because they are due within four cycles of acceptance, then
+  // release answers. Pipeline responses and buffer acks take turns in the remaining cycles.
   assign out_load = !out_valid_q || xbar_rsp_ready_i;
-  assign arb_req[RSP_SIDE] = side_cand_valid;
-  assign arb_req[RSP_PIPE] = rsp_direct ? prsp_valid_i : rsp_ready_q;
-  assign arb_req[RSP_WACK] = wack_valid_i;
+  assign pipe_rsp_valid = rsp_direct ? prsp_valid_i : rsp_ready_q;
 
   always_comb begin
-    logic [NumRspSrc-1:0] first;
-    logic [NumRspSrc-1:0] rotated;
-    rotated = '0;
-    first   = '0;
-    // Rotate the requests so the source after the last winner comes first
-    case (arb_last_q)
-      RSP_SIDE: rotated = {arb_req[RSP_SIDE], arb_req[RSP_WACK], arb_req[RSP_PIPE]};
-      RSP_PIPE: rotated = {arb_req[RSP_PIPE], arb_req[RSP_SIDE], arb_req[RSP_WACK]};
-      default:  rotated = {arb_req[RSP_WACK], arb_req[RSP_PIPE], arb_req[RSP_SIDE]};
-    endcase
-    if (rotated[0]) begin
-      first[0] = 1'b1;
-    end else if (rotated[1]) begin
-      first[1] = 1'b1;
-    end else if (rotated[2]) begin
-      first[2] = 1'b1;
-    end
-    arb_gnt = '0;
+    rsp_gnt = '0;
     if (out_load) begin
-      case (arb_last_q)
-        RSP_SIDE: arb_gnt = {first[1], first[0], first[2]};
-        RSP_PIPE: arb_gnt = {first[0], first[2], first[1]};
-        default:  arb_gnt = {first[2], first[1], first[0]};
-      endcase
+      if (side_cnt_q != '0) begin
+        rsp_gnt[RSP_SIDE] = 1'b1;
+      end else if (ans_valid) begin
+        rsp_gnt[RSP_ANS] = 1'b1;
+      end else if (pipe_rsp_valid && (!wack_valid_i || !wack_turn_q)) begin
+        rsp_gnt[RSP_PIPE] = 1'b1;
+      end else if (wack_valid_i) begin
+        rsp_gnt[RSP_WACK] = 1'b1;
+      end
     end
   end
 
-  assign wack_ready_o = arb_gnt[RSP_WACK];
+  assign side_pop = rsp_gnt[RSP_SIDE];
+  assign ans_ready = rsp_gnt[RSP_ANS];
+  assign wack_ready_o = rsp_gnt[RSP_WACK];
 
   always_comb begin
     out_d = '0;
-    if (arb_gnt[RSP_SIDE]) begin
-      out_d.id = side_cand.id;
-      out_d.op = side_cand.op;
-      out_d.error = side_cand.error;
-    end else if (arb_gnt[RSP_PIPE]) begin
+    if (rsp_gnt[RSP_SIDE]) begin
+      out_d.id = side_q[side_head_q].id;
+      out_d.op = side_q[side_head_q].op;
+      out_d.error = side_q[side_head_q].error;
+    end else if (rsp_gnt[RSP_ANS]) begin
+      out_d.id = ans_id;
+      out_d.op = OP_RELEASE;
+      out_d.error = ans_error;
+    end else if (rsp_gnt[RSP_PIPE]) begin
       out_d = rsp_direct ? prsp_i : rsp_head;
-    end else if (arb_gnt[RSP_WACK]) begin
+    end else if (rsp_gnt[RSP_WACK]) begin
       out_d = wack_i;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arb_last_q <= RSP_WACK;
+      wack_turn_q <= 1'b0;
       out_valid_q <= 1'b0;
       out_q <= '0;
     end else if (out_load) begin
-      out_valid_q <= (arb_gnt != '0);
-      if (arb_gnt != '0) begin
+      out_valid_q <= (rsp_gnt != '0);
+      if (rsp_gnt != '0) begin
         out_q <= out_d;
       end
-      if (arb_gnt[RSP_SIDE]) begin
-        arb_last_q <= RSP_SIDE;
-      end else if (arb_gnt[RSP_PIPE]) begin
-        arb_last_q <= RSP_PIPE;
-      end else if (arb_gnt[RSP_WACK]) begin
-        arb_last_q <= RSP_WACK;
+      if (rsp_gnt[RSP_PIPE] || rsp_gnt[RSP_WACK]) begin
+        wack_turn_q <= rsp_gnt[RSP_PIPE];
       end
     end
   end
@@ -619,9 +671,15 @@ module bhr_frontend
   assign xbar_rsp_valid_o = out_valid_q;
   assign xbar_rsp_o = out_q;
 
-  // Port and slot rules
+  // Port, queue and slot rules
   `BHR_ASSERT(fe_no_accept_before_ready, !xbar_req_ready_o || mem_ready_i, clk_i, rst_ni)
   `BHR_ASSERT(fe_in_no_overflow, !in_push || (int'(in_cnt_q) < int'(InDepth)), clk_i, rst_ni)
+  `BHR_ASSERT(fe_side_no_overflow, !side_push || side_room, clk_i, rst_ni)
+  `BHR_ASSERT(fe_closed_while_release_waits, !(rel_wait_q && accept), clk_i, rst_ni)
+  `BHR_ASSERT(
+      fe_line_limit,
+      !(full_q || in_push) || (int'(line_count) + int'(park_here) - int'(served_here) <= int'(ParkLineMax)),
+      clk_i, rst_ni)
   `BHR_ASSERT(fe_rsv_when_avail, !rslot_rsv_i || rslot_avail_o, clk_i, rst_ni)
   `BHR_ASSERT(fe_rsp_reserved, (int'(rsv_cnt_q) >= int'(prsp_valid_i) + int'(rslot_cancel_i)),
               clk_i, rst_ni)
@@ -629,12 +687,9 @@ module bhr_frontend
   `BHR_ASSERT(fe_rsp_pop_ready, !rsp_pop || rsp_ready_q, clk_i, rst_ni)
   `BHR_ASSERT(fe_rsp_read_written, !(rsp_read && rsp_push && (rsp_read_addr == rsp_tail_q)), clk_i,
               rst_ni)
-  `BHR_ASSERT(
-      fe_side_no_overflow,
-      int'(side_cnt_q) + int'(side_ans_push) + int'(side_new_push) - int'(side_pop) <= int'(SideDepth),
-      clk_i, rst_ni)
   `BHR_ASSERT(fe_park_from_new_request, !park_valid_i || p2_valid_q, clk_i, rst_ni)
-  `BHR_ASSERT_ONEHOT0(fe_arb_onehot, arb_gnt, clk_i, rst_ni)
+  `BHR_ASSERT(fe_result_from_replay, !presult_valid_i || rp2_valid_q, clk_i, rst_ni)
+  `BHR_ASSERT_ONEHOT0(fe_rsp_onehot, rsp_gnt, clk_i, rst_ni)
   `BHR_ASSERT_HANDSHAKE(fe_rsp_handshake, xbar_rsp_valid_o, xbar_rsp_ready_i, xbar_rsp_o, clk_i,
                         rst_ni)
   `BHR_ASSERT_HANDSHAKE(fe_wack_handshake, wack_valid_i, wack_ready_o, wack_i, clk_i, rst_ni)

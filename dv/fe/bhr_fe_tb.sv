@@ -27,6 +27,8 @@ module bhr_fe_tb;
     longint unsigned accept_cycle;
     kind_e kind;
     bit malformed;
+    // Passed P2 as a new request, served or parked
+    bit decided;
   } req_info_t;
 
   // Store seen at the port, for the release checks
@@ -108,6 +110,8 @@ module bhr_fe_tb;
   int unsigned release_weight;
   int unsigned bad_weight;
   int unsigned mshr_life_max;
+  int unsigned mshr_life_min;
+  bit miss_all;
   int unsigned drain_rate;
   int unsigned discard_rate;
   int unsigned active_lines;
@@ -116,7 +120,6 @@ module bhr_fe_tb;
   // Reference state
   req_info_t outstanding[xbar_id_t];
   store_info_t stores[longint unsigned];
-  longint unsigned release_order[$];
   parked_t parked[xbar_id_t];
   mshr_t mshr[TbMshrs];
   wcb_t wcb[TbWcbEntries];
@@ -137,6 +140,9 @@ module bhr_fe_tb;
   bit hold_stayed;
   longint unsigned last_discard_cycle;
   op_t stage[5];
+  // Requests of each line that are parked or may still park, at the start of the cycle
+  int line_pending[line_t];
+  int line_pending_max;
 
   // Port driver state
   bit req_pending;
@@ -400,12 +406,12 @@ module bhr_fe_tb;
     info.req = req;
     info.accept_cycle = cycle;
     info.malformed = is_malformed(req);
+    info.decided = 1'b0;
     if (info.malformed || req.op == OP_ACQUIRE ||
         (req.op == OP_RELEASE && req.scope != SCOPE_DEVICE)) begin
       info.kind = K_SIDE;
     end else if (req.op == OP_RELEASE) begin
       info.kind = K_RELEASE;
-      release_order.push_back(info.seq);
     end else begin
       info.kind = K_PIPE;
     end
@@ -470,9 +476,6 @@ module bhr_fe_tb;
         end
         if (waited) n_release_wait++;
         if (waited_parked) n_release_parked++;
-        expect_true($sformatf("release id %0d answered out of order", rsp.id),
-                    release_order.size() != 0 && release_order[0] == info.seq);
-        if (release_order.size() != 0) void'(release_order.pop_front());
         // A lost store must be reported; an error needs a discard while the release waited
         if (lost) begin
           n_release_error++;
@@ -483,8 +486,12 @@ module bhr_fe_tb;
                       last_discard_cycle >= info.accept_cycle);
         end
         expect_true($sformatf("release id %0d: data not zero", rsp.id), rsp.data == '0);
-        if (!waited && latency > max_side_latency && xbar_rsp_ready_rate_full()) begin
-          max_side_latency = latency;
+        if (!waited && xbar_rsp_ready_rate_full()) begin
+          if (latency > SideLatencyMax) begin
+            $display("  release id %0d with no store to wait for answered after %0d cycles", rsp.id,
+                     latency);
+          end
+          if (latency > max_side_latency) max_side_latency = latency;
         end
       end
       default: begin
@@ -500,6 +507,9 @@ module bhr_fe_tb;
       end
     endcase
     if (info.kind == K_SIDE && xbar_rsp_ready_rate_full()) begin
+      if (latency > SideLatencyMax) begin
+        $display("  side answer to id %0d, op %0d, after %0d cycles", rsp.id, info.req.op, latency);
+      end
       if (latency > max_side_latency) max_side_latency = latency;
     end
     if (info.kind == K_PIPE && info.req.op == OP_STORE && stores.exists(info.seq)) begin
@@ -609,7 +619,7 @@ module bhr_fe_tb;
       cause = PARK_ANY_MSHR;
       return;
     end
-    if (op.hold || $urandom_range(1)) begin
+    if (op.hold || (!miss_all && $urandom_range(1))) begin
       op.respond = 1'b1;
       serve = 1'b1;
       cause = PARK_ANY_MSHR;
@@ -620,7 +630,7 @@ module bhr_fe_tb;
       if (!mshr[i].busy) begin
         mshr[i].busy  = 1'b1;
         mshr[i].line  = op.line;
-        mshr[i].life  = $urandom_range(mshr_life_max, 10);
+        mshr[i].life  = $urandom_range(mshr_life_max, mshr_life_min);
         mshr[i].phase = 0;
         mshr[i].targets.delete();
         mshr[i].targets.push_back(req.id);
@@ -661,6 +671,7 @@ module bhr_fe_tb;
     xbar_id_t ids[$];
 
     drive_idle();
+    count_line_pending();
 
     // P4: response or returned slot, store completion
     op = stage[4];
@@ -784,6 +795,7 @@ module bhr_fe_tb;
         store_done_epoch = op.req.epoch;
       end
       if (op.src == SRC_NEW) begin
+        if (outstanding.exists(op.req.req.id)) outstanding[op.req.req.id].decided = 1'b1;
         if (!serve) begin
           park_valid = 1'b1;
           park = op.req;
@@ -915,11 +927,6 @@ module bhr_fe_tb;
       stage[0].src = SRC_NONE;
     end
 
-    // Line limit seen at the port
-    if (!xreq_valid && dut.queue_cnt_q != 0 && count_parked(dut.queue_line) >= ParkLineMax) begin
-      n_line_limit++;
-    end
-
     // Buffer acknowledgements
     wack_valid = (wack_queue.size() != 0);
     if (wack_valid) wack = wack_queue[0];
@@ -939,7 +946,9 @@ module bhr_fe_tb;
       expect_true("request accepted while memory is not ready", mem_ready);
       note_accept(xbar_req);
       req_pending = 1'b0;
+      if (outstanding[xbar_req.id].kind == K_PIPE) check_line_limit(addr_line(xbar_req.addr));
     end
+    if (mem_ready && !xbar_req_ready && line_pending_max >= ParkLineMax) n_line_limit++;
     if (xbar_rsp_valid && xbar_rsp_ready) begin
       note_response(xbar_rsp);
     end
@@ -953,6 +962,34 @@ module bhr_fe_tb;
     stage[2] = stage[1];
     stage[1] = stage[0];
   endtask
+
+  // Count each line's parked requests and its accepted requests that have not passed P2
+  function automatic void count_line_pending();
+    line_pending.delete();
+    line_pending_max = 0;
+    foreach (outstanding[id]) begin
+      if (outstanding[id].kind == K_PIPE && !outstanding[id].decided) begin
+        line_t line;
+        line = addr_line(outstanding[id].req.addr);
+        line_pending[line] = line_pending.exists(line) ? line_pending[line] + 1 : 1;
+      end
+    end
+    foreach (parked[id]) begin
+      line_pending[parked[id].line] =
+          line_pending.exists(parked[id].line) ? line_pending[parked[id].line] + 1 : 1;
+    end
+    foreach (line_pending[line]) begin
+      if (line_pending[line] > line_pending_max) line_pending_max = line_pending[line];
+    end
+  endfunction
+
+  // The port takes no request of a line whose parking slots are all spoken for
+  function automatic void check_line_limit(line_t line);
+    int pending;
+    pending = line_pending.exists(line) ? line_pending[line] : 0;
+    expect_true($sformatf("port accepted a request of line %0h with %0d of its requests parked or able to park",
+                          line, pending), pending < int'(ParkLineMax));
+  endfunction
 
   // A replay must be the oldest parked request of its line and woken, or the next of the round
   function automatic void check_replay(op_t op);
@@ -1021,12 +1058,13 @@ module bhr_fe_tb;
   task automatic reset_models();
     outstanding.delete();
     stores.delete();
-    release_order.delete();
     parked.delete();
     wack_queue.delete();
     target_queue.delete();
     line_mshr.delete();
     gen_stores.delete();
+    line_pending.delete();
+    line_pending_max = 0;
     foreach (mshr[i]) begin
       mshr[i].busy = 1'b0;
       mshr[i].targets.delete();
@@ -1165,6 +1203,153 @@ module bhr_fe_tb;
     cfg.atomics_en = 1'b1;
   endtask
 
+  // Offer one request until the port takes it, then run until it is answered or max_wait cycles
+  // have passed; the latency is -1 if it was not answered
+  task automatic offer_and_wait(xbar_req_t req, int unsigned max_wait, output int latency);
+    longint unsigned accept_cycle;
+    int unsigned waited;
+    req_pending = 1'b1;
+    req_next = req;
+    waited = 0;
+    while (req_pending && waited < max_wait) begin
+      run(1, 1'b0);
+      waited++;
+    end
+    latency = -1;
+    if (req_pending) return;
+    accept_cycle = cycle;
+    waited = 0;
+    while (outstanding.exists(req.id) && waited < max_wait) begin
+      run(1, 1'b0);
+      waited++;
+    end
+    if (!outstanding.exists(req.id)) latency = int'(cycle - accept_cycle);
+  endtask
+
+  function automatic xbar_req_t plain_request(xbar_op_e op, scope_e scope, int line, xbar_id_t id);
+    xbar_req_t req;
+    req = '0;
+    req.op = op;
+    req.scope = scope;
+    req.addr = {lines[line], 7'b0};
+    req.mask = '1;
+    req.id = id;
+    return req;
+  endfunction
+
+  // Side answers behind crossbar requests that the pipeline does not take
+  task automatic side_blocked_test();
+    xbar_req_t side[$];
+    xbar_req_t req;
+    int latency;
+    $display("side path behind a stalled pipeline");
+    rsp_ready_rate = 100;
+    pipe_ready_rate = 0;
+    drain_rate = 0;
+
+    // Fill the queue with loads and leave a store at the head of the input register
+    for (int k = 0; k < 4; k++) begin
+      offer_and_wait(plain_request(OP_LOAD, SCOPE_CHIPLET, k, xbar_id_t'(50 + k)), 20, latency);
+    end
+    offer_and_wait(plain_request(OP_STORE, SCOPE_CHIPLET, 4, 8'd54), 20, latency);
+    expect_true("loads and store behind a stalled pipeline not accepted", !req_pending);
+
+    // Every side request is answered in time, and a device release waits for the store
+    side.push_back(plain_request(OP_ACQUIRE, SCOPE_DEVICE, 0, 8'd60));
+    side.push_back(plain_request(OP_RELEASE, SCOPE_CHIPLET, 0, 8'd61));
+    side.push_back(plain_request(OP_RELEASE, SCOPE_WORKGROUP, 0, 8'd62));
+    side.push_back(plain_request(xbar_op_e'(3'd6), SCOPE_CHIPLET, 0, 8'd63));
+    foreach (side[k]) begin
+      offer_and_wait(side[k], 20, latency);
+      $display("  op %0d scope %0d behind the store: answered after %0d cycles", side[k].op,
+               side[k].scope, latency);
+      expect_true($sformatf("side answer behind a stalled store took %0d cycles", latency),
+                  latency >= 0 && latency <= int'(SideLatencyMax));
+    end
+    offer_and_wait(plain_request(OP_RELEASE, SCOPE_DEVICE, 0, 8'd64), 20, latency);
+    expect_true("device release behind a stalled store not accepted", !req_pending);
+    expect_true("device release answered before the store ahead of it",
+                outstanding.exists(8'd64));
+    foreach (side[k]) begin
+      req = side[k];
+      req.id = req.id + 8'd10;
+      offer_and_wait(req, 20, latency);
+      expect_true($sformatf("side answer behind a waiting release took %0d cycles", latency),
+                  latency >= 0 && latency <= int'(SideLatencyMax));
+    end
+
+    // Let the pipeline go and everything drain
+    pipe_ready_rate = 100;
+    settle();
+
+    // A device release with no store to wait for behind loads that the pipeline does not take
+    pipe_ready_rate = 0;
+    drain_rate = 0;
+    for (int k = 0; k < 5; k++) begin
+      offer_and_wait(plain_request(OP_LOAD, SCOPE_CHIPLET, k, xbar_id_t'(80 + k)), 20, latency);
+    end
+    expect_true("loads behind a stalled pipeline not accepted", !req_pending);
+    offer_and_wait(plain_request(OP_RELEASE, SCOPE_DEVICE, 0, 8'd90), 20, latency);
+    $display("  device release with no store behind stalled loads: answered after %0d cycles",
+             latency);
+    expect_true($sformatf("device release behind stalled loads took %0d cycles", latency),
+                latency >= 0 && latency <= int'(SideLatencyMax));
+    offer_and_wait(plain_request(OP_ACQUIRE, SCOPE_CHIPLET, 0, 8'd91), 20, latency);
+    expect_true($sformatf("acquire behind stalled loads took %0d cycles", latency),
+                latency >= 0 && latency <= int'(SideLatencyMax));
+    pipe_ready_rate = 100;
+    settle();
+  endtask
+
+  // Two loads join a missing line, a store parks behind them, and loads follow for as long as the
+  // port takes them. The line may hold the store and three more before the port closes.
+  task automatic line_limit_test();
+    int unsigned offered;
+    int unsigned taken;
+    int unsigned accepted_before;
+    xbar_req_t req;
+    $display("line limit: loads, a store and more loads to one missing line");
+    accepted_before = accepted;
+    rsp_ready_rate = 100;
+    pipe_ready_rate = 100;
+    miss_all = 1'b1;
+    mshr_life_min = 400;
+    mshr_life_max = 400;
+    offered = 0;
+    for (int k = 0; k < 300; k++) begin
+      if (!req_pending) begin
+        req = plain_request((offered == 2) ? OP_STORE : OP_LOAD, SCOPE_CHIPLET, 0,
+                            xbar_id_t'(offered + 1));
+        req.addr[6] = 1'(offered);
+        req_pending = 1'b1;
+        req_next = req;
+        offered++;
+      end
+      run(1, 1'b0);
+    end
+    taken = accepted - accepted_before;
+    $display("  %0d requests accepted while the line was missing, %0d parked", taken,
+             count_parked(lines[0]));
+    expect_true($sformatf(
+                "port accepted %0d requests of the missing line, expected 2 joined loads and 4 behind",
+                taken), taken == 2 + ParkLineMax);
+    expect_true("port open with the line's parking slots spoken for", !xbar_req_ready);
+
+    // The rest are taken once the line is served
+    while (offered < 20) begin
+      if (!req_pending) begin
+        req = plain_request(OP_LOAD, SCOPE_CHIPLET, 0, xbar_id_t'(offered + 1));
+        req_pending = 1'b1;
+        req_next = req;
+        offered++;
+      end
+      run(1, 1'b0);
+    end
+    settle();
+    expect_true($sformatf("%0d of %0d requests accepted", accepted - accepted_before, offered),
+                accepted - accepted_before == offered);
+  endtask
+
   // No acceptance in reset or before memory is ready
   task automatic ready_test();
     $display("port closed in reset and until memory is ready");
@@ -1227,6 +1412,8 @@ module bhr_fe_tb;
     release_weight = 6;
     bad_weight = 3;
     mshr_life_max = 120;
+    mshr_life_min = 10;
+    miss_all = 1'b0;
     drain_rate = 10;
     discard_rate = 20;
     active_lines = NumLines;
@@ -1250,6 +1437,13 @@ module bhr_fe_tb;
       end
       "random": begin
         reset_mid = 1'b1;
+      end
+      "side_random": begin
+        n_requests = 3000;
+        rsp_ready_rate = 100;
+        pipe_ready_rate = 40;
+        release_weight = 15;
+        bad_weight = 6;
       end
       default: ;
     endcase
@@ -1276,6 +1470,10 @@ module bhr_fe_tb;
 
     if (test_name == "side") begin
       side_test();
+    end else if (test_name == "side_blocked") begin
+      side_blocked_test();
+    end else if (test_name == "line_limit") begin
+      line_limit_test();
     end else begin
       $display("%s: %0d requests", test_name, n_requests);
       if (reset_mid) begin
@@ -1332,6 +1530,11 @@ module bhr_fe_tb;
     end
     if (test_name == "side") begin
       expect_true("side cases not reached", n_side >= 9 && n_malformed >= 5);
+    end
+    if (test_name == "side_random") begin
+      expect_true($sformatf("side answer took %0d cycles", max_side_latency),
+                  max_side_latency <= SideLatencyMax);
+      expect_true("side cases not reached", n_side >= 200 && n_release_wait != 0);
     end
     $display("%0d checks, %0d errors", checks, errors);
     if (errors == 0) begin

@@ -139,7 +139,7 @@ module bhr_tb_hbm
     end
     rd.id = arid_i[port];
     rd.line = line;
-    rd.due = tb_cycle + Latency - 1;
+    rd.due = tb_cycle + ((hbm_read_latency != 0) ? hbm_read_latency : Latency) - 1;
     rd.beat = 0;
     stat_reads++;
     if (rd_err_all || (rd_err_left.exists(line) && rd_err_left[line] != 0)) begin

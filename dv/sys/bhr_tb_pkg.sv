@@ -86,6 +86,9 @@ package bhr_tb_pkg;
   int unsigned hbm_b_stall = 0;
   int unsigned hbm_ready_delay[NumChiplets];
 
+  // Read latency of every controller in cycles, or 0 for the controller's own parameter
+  int unsigned hbm_read_latency = 0;
+
   // Statistics
   int unsigned stat_reads;
   int unsigned stat_writes;

@@ -6,6 +6,7 @@
   int unsigned next_id [NumSlices];
   int unsigned txn_count;
   int unsigned rsp_stall = 0;
+  bit          rsp_hold[NumSlices];
   int unsigned outstanding[NumSlices];
   int unsigned max_outstanding[NumSlices];
   int unsigned model_checks;
@@ -221,7 +222,7 @@
           respond(s);
         end
         present(s);
-        rsp_ready[s] <= ($urandom_range(99) >= rsp_stall);
+        rsp_ready[s] <= ($urandom_range(99) >= rsp_stall) && !rsp_hold[s];
       end
     end
   end

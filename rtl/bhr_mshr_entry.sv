@@ -64,6 +64,7 @@ module bhr_mshr_entry
     output logic retiring_o,
     output logic in_hold_o,
     output logic send_req_o,
+    output logic sending_o,
     output logic esc_req_o,
     output logic esc_wait_o,
     output logic hold_req_o,
@@ -348,6 +349,12 @@ module bhr_mshr_entry
         cool_d = cool_q - 1'b1;
       end
     end
+
+    // Give up a loaded request when the send phase ends without it, so that it never leaves for
+    // a later attempt or a later owner of this entry
+    if (phase_d != PH_SEND) begin
+      in_treq_d = 1'b0;
+    end
   end
 
   // Control state
@@ -400,6 +407,7 @@ module bhr_mshr_entry
   assign retiring_o = (phase_q == PH_RETIRE);
   assign in_hold_o = (phase_q == PH_HOLDQ) || (phase_q == PH_HOLD);
   assign send_req_o = (phase_q == PH_SEND) && !in_treq_q;
+  assign sending_o = (phase_q == PH_SEND) && in_treq_q;
   assign esc_req_o = (phase_q == PH_ESC) && !ticketed_q;
   assign esc_wait_o = (phase_q == PH_ESC) && ticketed_q;
   assign hold_req_o = (phase_q == PH_HOLDQ);
@@ -429,6 +437,7 @@ module bhr_mshr_entry
   `BHR_ASSERT(grant_when_escalated, !grant_i || (phase_q == PH_ESC), clk_i, rst_ni)
   `BHR_ASSERT(retire_with_nothing_issued, !(phase_q == PH_RETIRE) || (issued_q == '0), clk_i,
               rst_ni)
+  `BHR_ASSERT(loaded_only_while_sending, !in_treq_q || (phase_q == PH_SEND), clk_i, rst_ni)
   `BHR_ASSERT(timer_only_while_waiting, !armed_q || (phase_q == PH_WAIT), clk_i, rst_ni)
   `BHR_ASSERT(memwait_first_attempt_only, !memwait_q || ((attempt_q == '0) && !persistent_q),
               clk_i, rst_ni)

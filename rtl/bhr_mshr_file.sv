@@ -158,6 +158,7 @@ module bhr_mshr_file
   mshr_mask_t retiring;
   mshr_mask_t in_hold;
   mshr_mask_t send_req;
+  mshr_mask_t sending;
   mshr_mask_t esc_req;
   mshr_mask_t esc_wait;
   mshr_mask_t hold_req;
@@ -333,6 +334,7 @@ module bhr_mshr_file
         .retiring_o(retiring[e]),
         .in_hold_o(in_hold[e]),
         .send_req_o(send_req[e]),
+        .sending_o(sending[e]),
         .esc_req_o(esc_req[e]),
         .esc_wait_o(esc_wait[e]),
         .hold_req_o(hold_req[e]),
@@ -559,6 +561,7 @@ module bhr_mshr_file
       .alloc_escalate_i(alloc_escalate_i),
       .alloc_sector_i  (alloc_target_valid_i && alloc_target_i.sector),
       .send_req_i      (send_req),
+      .sending_i       (sending),
       .need_write_i    (need_write),
       .attempt_i       (attempt),
       .line_i          (line_q),

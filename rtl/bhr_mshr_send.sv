@@ -21,6 +21,7 @@ module bhr_mshr_send
 
     // Entries waiting to send
     input mshr_mask_t send_req_i,
+    input mshr_mask_t sending_i,
     input mshr_mask_t need_write_i,
     input attempt_t   attempt_i   [NumMshrs],
     input line_t      line_i      [NumMshrs],
@@ -55,6 +56,7 @@ module bhr_mshr_send
   logic treq_valid_q;
   ring_req_msg_t treq_q;
   mshr_idx_t treq_idx_q;
+  logic treq_held;
   logic treq_load_ok;
   logic direct;
   logic send_found;
@@ -126,12 +128,16 @@ module bhr_mshr_send
     end
   end
 
+  // Withdraw the loaded request once its entry has left the send phase. The entry may have
+  // retired and been allocated again, and the old line's request must not leave for it.
+  assign treq_held = treq_valid_q && sending_i[treq_idx_q];
+
   // A clean miss sends ahead of waiting entries. It goes to the ring stop in its allocation cycle
   // when the request register is empty, and is loaded only if not taken. Any other allocation
   // waits for the arbiter, to keep the pipeline's full decision off the request register.
-  assign treq_load_ok = (!treq_valid_q || treq_ready_i) && mem_ready_i;
+  assign treq_load_ok = (!treq_held || treq_ready_i) && mem_ready_i;
   assign fast_send_o = alloc_clean_i && treq_load_ok;
-  assign direct = alloc_clean_i && !treq_valid_q && mem_ready_i;
+  assign direct = alloc_clean_i && !treq_held && mem_ready_i;
   assign arb_send_o = !fast_send_o && treq_load_ok && send_found;
   assign arb_idx_o = send_pick;
 
@@ -154,21 +160,22 @@ module bhr_mshr_send
         treq_q.requester <= slice_id_i;
         treq_q.attempt <= attempt_i[send_pick];
         treq_q.sector <= sector_i[send_pick];
-      end else if (treq_ready_i) begin
+      end else if (treq_ready_i || !treq_held) begin
         treq_valid_q <= 1'b0;
       end
     end
   end
 
-  assign treq_valid_o = treq_valid_q || direct;
-  assign treq_o = treq_valid_q ? treq_q : alloc_msg;
+  assign treq_valid_o = treq_held || direct;
+  assign treq_o = treq_held ? treq_q : alloc_msg;
 
   assign alloc_done_o = direct && treq_ready_i;
-  assign sent_o = treq_valid_q && treq_ready_i;
+  assign sent_o = treq_held && treq_ready_i;
   assign sent_idx_o = treq_idx_q;
 
   // Checks
-  `BHR_ASSERT_HANDSHAKE(treq_stable, treq_valid_o, treq_ready_i, treq_o, clk_i, rst_ni)
+  `BHR_ASSERT(treq_stable, (treq_held && !treq_ready_i) |=> (treq_valid_q && $stable(treq_q)
+                           && $stable(treq_idx_q)), clk_i, rst_ni)
   `BHR_ASSERT(treq_dest_not_empty, !treq_valid_o || (treq_o.dest != '0), clk_i, rst_ni)
   `BHR_ASSERT(clean_is_allocation, !alloc_clean_i || (alloc_valid_i && !alloc_escalate_i), clk_i,
               rst_ni)

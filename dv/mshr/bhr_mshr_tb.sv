@@ -78,6 +78,7 @@ module bhr_mshr_tb;
   logic pred_hit;
   slice_mask_t pred_dest;
   logic [MshrIdxW:0] busy_count;
+  mshr_events_t events;
   ptable_entry_t [NumSlices-1:0] pt_entries;
 
   bhr_mshr_file dut (
@@ -143,7 +144,8 @@ module bhr_mshr_tb;
       .pred_lkp_line_o     (pred_lkp_line),
       .pred_hit_i          (pred_hit),
       .pred_dest_i         (pred_dest),
-      .busy_count_o        (busy_count)
+      .busy_count_o        (busy_count),
+      .events_o            (events)
   );
 
   // Reference model of the entries, written from the interface rules
@@ -1377,6 +1379,114 @@ module bhr_mshr_tb;
 
   // Scenarios
 
+  // Send events and the same requests classed by the counter rules, from the ring stop's side
+  int events_first;
+  int events_retry;
+  int events_unicast;
+  int port_first;
+  int port_retry;
+  int port_unicast;
+  line_t port_lines[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      events_first <= events_first + int'(events.req_first);
+      events_retry <= events_retry + int'(events.req_retry);
+      events_unicast <= events_unicast + int'(events.pred_unicast);
+    end
+  end
+
+  task automatic count_sends();
+    bit seen;
+    if (treq_valid && treq_ready) begin
+      seen = 0;
+      foreach (port_lines[k]) begin
+        seen |= (port_lines[k] == treq.line);
+      end
+      if (treq.attempt == 0 && !seen) begin
+        port_first++;
+        port_lines.push_back(treq.line);
+        if ($countones(treq.dest) < NumSlices - 1) begin
+          port_unicast++;
+        end
+      end else begin
+        port_retry++;
+      end
+    end
+  endtask
+
+  // A request still in the register when its entry retires, and the entry's next owner
+  task automatic test_stale();
+    mshr_idx_t idx;
+    mshr_idx_t again;
+    line_t old_line;
+    line_t new_line;
+    int settled;
+    cfg.timeout = 200;
+    cfg.backoff_mask = '0;
+    for (int round = 0; round < 4; round++) begin
+      $display("mshr: stale, round %0d, request held in the register while its entry retires",
+               round);
+      treq_ready_pct = 0;
+      old_line = random_line();
+      do_alloc(old_line, NEED_READ, 0, 1, idx);
+      run(3);
+      if (!treq_valid || treq.line !== old_line) begin
+        fail("first request is not waiting at the ring stop");
+      end
+      give_state(idx, 1, 1);
+      wait_retired(idx, 100);
+
+      // Allocate the same entry to a predicted line once it is free again
+      $display("mshr: stale, entry %0d allocated again with a prediction", idx);
+      run(5);
+      do begin
+        new_line = random_line();
+      end while (home_slice(new_line) == Self);
+      // Predict a holder that keeps the set smaller than a broadcast, which in a three-slice build
+      // only the home itself does
+      act_pred = 1;
+      act_pred_holder = home_slice(new_line);
+      for (int step_count = 1; step_count < NumSlices && NumSlices > 3; step_count++) begin
+        act_pred_holder = slice_id_t'((int'(home_slice(new_line)) + step_count + round) % NumSlices);
+        if (act_pred_holder != Self && act_pred_holder != home_slice(new_line)) begin
+          break;
+        end
+      end
+      do_alloc(new_line, NEED_READ, 0, 1, again);
+      if (again != idx) begin
+        fail($sformatf("allocation took entry %0d, expected %0d", again, idx));
+      end
+      events_first = 0;
+      events_retry = 0;
+      events_unicast = 0;
+      port_first = 0;
+      port_retry = 0;
+      port_unicast = 0;
+      port_lines.delete();
+      treq_ready_pct = 100;
+      settled = cycle;
+      while (cycle - settled < 40) begin
+        step();
+        count_sends();
+      end
+
+      // Count every request the ring stop took by the rules of the performance counters
+      $display("mshr: stale, %0d first, %0d retries, %0d predicted taken; events %0d, %0d, %0d",
+               port_first, port_retry, port_unicast, events_first, events_retry, events_unicast);
+      if (port_first != 1 || port_unicast != 1 || port_lines[0] !== new_line) begin
+        fail("the new line's predicted first request did not leave alone");
+      end
+      if (events_first != port_first || events_retry != port_retry
+          || events_unicast != port_unicast) begin
+        fail("send events do not match the requests taken");
+      end
+      give_state(idx, 1, 1);
+      wait_retired(idx, 100);
+      run(5);
+    end
+  endtask
+
   // Exact timer, backoff, retry and escalation timing for one entry at a time
   task automatic test_timing();
     mshr_idx_t idx;
@@ -2141,6 +2251,7 @@ module bhr_mshr_tb;
       "hold": test_hold();
       "cam": test_cam();
       "yield": test_yield();
+      "stale": test_stale();
       default: test_random(60000);
     endcase
     run(20);

@@ -108,14 +108,48 @@ module bhr_mshr_send
     alloc_msg.sector = alloc_sector_i;
   end
 
-  // Pick the lowest entry waiting to send
-  always_comb begin
-    send_pick  = '0;
-    send_found = 1'b0;
-    for (int e = NumMshrs - 1; e >= 0; e--) begin
-      if (send_req_i[e]) begin
-        send_pick  = mshr_idx_t'(e);
-        send_found = 1'b1;
+  // Pick the first waiting entry above the last one loaded, else the lowest, so that every
+  // waiting entry is loaded before any other is loaded twice
+  typedef struct packed {
+    logic      found;
+    mshr_idx_t idx;
+  } pick_t;
+
+  localparam int unsigned SearchW = 1 << MshrIdxW;
+
+  // Find the lowest set bit in a tree of two-way picks, one level per index bit
+  function automatic pick_t lowest_set(input mshr_mask_t mask);
+    logic [SearchW-1:0] found;
+    mshr_idx_t idx[SearchW];
+    found = '0;
+    found[NumMshrs-1:0] = mask;
+    for (int unsigned leaf = 0; leaf < SearchW; leaf++) begin
+      idx[leaf] = mshr_idx_t'(leaf);
+    end
+    for (int unsigned width = SearchW >> 1; width >= 1; width >>= 1) begin
+      for (int unsigned node = 0; node < width; node++) begin
+        idx[node]   = found[2*node] ? idx[2*node] : idx[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return '{found: found[0], idx: idx[0]};
+  endfunction
+
+  mshr_mask_t above_q;
+  pick_t pick_above;
+  pick_t pick_any;
+
+  assign pick_above = lowest_set(send_req_i & above_q);
+  assign pick_any   = lowest_set(send_req_i);
+  assign send_found = pick_any.found;
+  assign send_pick  = pick_above.found ? pick_above.idx : pick_any.idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q <= '0;
+    end else if (arb_send_o) begin
+      for (int unsigned e = 0; e < NumMshrs; e++) begin
+        above_q[e] <= (mshr_idx_t'(e) > send_pick);
       end
     end
   end
@@ -132,11 +166,12 @@ module bhr_mshr_send
   // retired and been allocated again, and the old line's request must not leave for it.
   assign treq_held = treq_valid_q && sending_i[treq_idx_q];
 
-  // A clean miss sends ahead of waiting entries. It goes to the ring stop in its allocation cycle
-  // when the request register is empty, and is loaded only if not taken. Any other allocation
-  // waits for the arbiter, to keep the pipeline's full decision off the request register.
+  // A clean miss goes to the ring stop in its allocation cycle when the request register is
+  // empty, and is loaded only if not taken. It takes a register being freed only when no other
+  // entry waits, so it never overtakes one. Any other allocation waits for the arbiter, to keep
+  // the pipeline's full decision off the request register.
   assign treq_load_ok = (!treq_held || treq_ready_i) && mem_ready_i;
-  assign fast_send_o = alloc_clean_i && treq_load_ok;
+  assign fast_send_o = alloc_clean_i && mem_ready_i && (!treq_held || (treq_ready_i && !send_found));
   assign direct = alloc_clean_i && !treq_held && mem_ready_i;
   assign arb_send_o = !fast_send_o && treq_load_ok && send_found;
   assign arb_idx_o = send_pick;

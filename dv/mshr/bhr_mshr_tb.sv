@@ -1194,14 +1194,13 @@ module bhr_mshr_tb;
       model[idx].attempt = 0;
       model[idx].drain_cycle = -10;
       model[idx].step = HS_NONE;
-      // A clean miss shows its own request at once, unless the register holds another
+      // A clean miss shows its own request at once, unless the register holds another. It then
+      // waits its turn behind the entries already waiting, which the testbench does not track.
       if (alloc_clean && treq_valid && (treq.line == alloc_line) && (treq.attempt == 0)) begin
         first_due[idx] = cycle;
       end else if (alloc_clean && !treq_valid) begin
         fail("clean miss not sent in its allocation cycle");
         first_due[idx] = -1;
-      end else if (alloc_clean) begin
-        first_due[idx] = (!treq_valid || treq_ready) ? cycle + 1 : -1;
       end else begin
         first_due[idx] = -1;
       end
@@ -1485,6 +1484,75 @@ module bhr_mshr_tb;
       wait_retired(idx, 100);
       run(5);
     end
+  endtask
+
+  // Every entry waits to send while a slow ring stop takes one request at a time, and each sent
+  // entry retires and is allocated again to a new line. Each entry must be sent before any other
+  // is sent twice, and a clean miss must not overtake entries already waiting.
+  task automatic test_fair(int cycles);
+    int sends;
+    int waits_from[NumMshrs];
+    int worst;
+    int idx;
+    mshr_idx_t ready_queue[$];
+    int allocated;
+    cfg.timeout = '1;
+    cfg.backoff_mask = '0;
+    treq_ready_pct = 25;
+    sends = 0;
+    worst = 0;
+    allocated = 0;
+    $display("mshr: fair, %0d cycles with the ring stop taking a request in every four cycles",
+             cycles);
+    for (int start = cycle; cycle - start < cycles;) begin
+      // Offer a new line whenever the last one was taken, every third a clean miss
+      if (!keep_alloc || alloc_taken) begin
+        alloc_taken = 0;
+        act_alloc = 1;
+        act_alloc_line = random_line();
+        act_alloc_set = set_index(act_alloc_line);
+        act_alloc_way = way_t'($urandom_range(0, Ways - 1));
+        act_alloc_need = NEED_READ;
+        act_alloc_escalate = 0;
+        act_alloc_target = 1;
+        act_alloc_tgt = random_target();
+        act_alloc_clean = (allocated % 3 == 2);
+        keep_alloc = 1;
+      end
+      if (ready_queue.size() > 0 && !act_state) begin
+        give_state(ready_queue.pop_front(), 1, 1);
+      end
+      step();
+      if (alloc_taken) begin
+        waits_from[alloc_taken_idx] = sends;
+        allocated++;
+      end
+
+      // Count the requests sent for others while an entry waits for its first
+      if (treq_valid && treq_ready) begin
+        idx = find_line(treq.line);
+        if (idx >= 0 && treq.attempt == 0 && !model[idx].satisfied) begin
+          if (sends - waits_from[idx] > worst) begin
+            worst = sends - waits_from[idx];
+          end
+          if (sends - waits_from[idx] > NumMshrs - 1) begin
+            fail($sformatf("entry %0d sent after %0d requests of others", idx,
+                           sends - waits_from[idx]));
+          end
+          ready_queue.push_back(mshr_idx_t'(idx));
+        end
+        sends++;
+      end
+    end
+    keep_alloc = 0;
+    act_alloc = 0;
+    $display("mshr: fair, %0d allocations, %0d requests, at most %0d sent ahead of an entry",
+             allocated, sends, worst);
+    if (allocated < 4 * NumMshrs) begin
+      fail($sformatf("only %0d allocations", allocated));
+    end
+    treq_ready_pct = 100;
+    settle(4000);
   endtask
 
   // Exact timer, backoff, retry and escalation timing for one entry at a time
@@ -2252,6 +2320,7 @@ module bhr_mshr_tb;
       "cam": test_cam();
       "yield": test_yield();
       "stale": test_stale();
+      "fair": test_fair(6000);
       default: test_random(60000);
     endcase
     run(20);

@@ -6,6 +6,7 @@
   int unsigned next_id [NumSlices];
   int unsigned txn_count;
   int unsigned rsp_stall = 0;
+  int unsigned offer_limit = 0;
   int unsigned outstanding[NumSlices];
   int unsigned max_outstanding[NumSlices];
   int unsigned model_checks;
@@ -187,6 +188,9 @@
     bhr_tb_txn t;
     int unsigned id;
     if (head[s] != null || port_q[s].size() == 0) return;
+
+    // Hold a request back while the port has offer_limit requests open, if a limit is set
+    if (offer_limit != 0 && outstanding[s] >= offer_limit) return;
     t = port_q[s][0];
     for (int unsigned k = 0; k < MaxIds; k++) begin
       id = (next_id[s] + k) % MaxIds;

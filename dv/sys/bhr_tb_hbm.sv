@@ -147,10 +147,11 @@ module bhr_tb_hbm
         rd_err_left[line]--;
       end
       stat_read_errors++;
-      $display("[%0d] hbm%0d: read of line %h answered with SLVERR", tb_cycle, Chiplet, line);
+      rd.resp = rd_err_decode ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      $display("[%0d] hbm%0d: read of line %h answered with %s", tb_cycle, Chiplet, line,
+               rd.resp.name());
       bhr_model_taint_line(longint'(line));
       line_tainted[line] = 1'b1;
-      rd.resp = AXI_RESP_SLVERR;
       rd.data = '0;
       rd.user = '0;
     end else begin

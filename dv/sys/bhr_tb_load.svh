@@ -247,6 +247,127 @@
   endtask
 
   //--------------------------------------------------------------------------
+  // Load counters with a read error
+
+  localparam int ErrorSlice = 2;
+  localparam int unsigned ErrorStores = WcbEntries;
+  localparam int unsigned ErrorLoads = 54;
+  localparam int unsigned LineRequests = 12;
+
+  task automatic test_counters_read_error();
+    bhr_tb_txn fill[$];
+    bhr_tb_txn line_txns[$];
+    bhr_tb_txn t;
+    line_t line;
+    line_t cold;
+    logic [31:0] status;
+    int unsigned busy;
+    int unsigned buffered;
+    bit full;
+    int unsigned loads;
+    int unsigned line_loads;
+    int unsigned errors_before;
+    longint settled;
+
+    // Fail every read of one line of the slice, with DECERR
+    line = find_line(6, -1, 64'h3e0000);
+    rd_err_left[line] = 1000;
+    rd_err_decode = 1'b1;
+    counter_window("read error");
+    errors_before = stat_read_errors;
+    $display("[%0d] slice %0d: line %h (home slice %0d) will fail every read with DECERR", tb_cycle,
+             ErrorSlice, line, home_slice(line));
+
+    // Fill the write-combining buffer and every MSHR with misses to other lines
+    cold = line_t'(64'h3e8000);
+    for (int unsigned i = 0; i < ErrorStores + ErrorLoads; i++) begin
+      do begin
+        cold = cold + 1'b1;
+      end while (route(ErrorSlice / 2, line_addr(cold, 0)) != ErrorSlice);
+      if (i < ErrorStores) begin
+        fill.push_back(issue(ErrorSlice / 2, 0, OP_STORE, SCOPE_CHIPLET, line_addr(cold, i % 2),
+                             random_mask(), random_data()));
+      end else begin
+        fill.push_back(issue(ErrorSlice / 2, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(cold, i % 2), '0,
+                             '0));
+      end
+    end
+    while (port_q[ErrorSlice].size() != 0) @(posedge clk);
+
+    // Check that the slice shows every MSHR busy and the buffer full
+    full = 1'b0;
+    busy = 0;
+    buffered = 0;
+    for (int poll = 0; poll < 20 && !full; poll++) begin
+      apb_read(ErrorSlice, RegStatus, status);
+      busy = int'(status[15:8]);
+      buffered = int'(status[23:16]);
+      full = (busy == NumMshrs && buffered == WcbEntries);
+    end
+    $display("[%0d] %0d misses accepted, STATUS shows %0d busy MSHRs and %0d buffer entries",
+             tb_cycle, fill.size(), busy, buffered);
+    if (!full) begin
+      tb_fail($sformatf("slice %0d never showed %0d busy MSHRs and %0d buffer entries after %0d misses",
+                        ErrorSlice, NumMshrs, WcbEntries, fill.size()));
+    end
+
+    // Loads of the failing line with chiplet stores among them
+    for (int unsigned i = 0; i < LineRequests; i++) begin
+      if (i % 3 == 2) begin
+        t = issue(ErrorSlice / 2, 1, OP_STORE, SCOPE_CHIPLET, line_addr(line, i % 2), random_mask(),
+                  random_data());
+      end else begin
+        t = issue(ErrorSlice / 2, 1, OP_LOAD, SCOPE_CHIPLET, line_addr(line, i % 2), '0, '0);
+      end
+      line_txns.push_back(t);
+    end
+    wait_all(fill);
+    wait_all(line_txns);
+    $display("[%0d] every request answered, %0d read errors returned", tb_cycle,
+             stat_read_errors - errors_before);
+    if (stat_read_errors == errors_before) tb_fail("no read of the line returned an error");
+
+    // Every load of the line gets the error
+    loads = 0;
+    line_loads = 0;
+    foreach (fill[i]) if (fill[i].req.op == OP_LOAD) loads++;
+    foreach (line_txns[i]) begin
+      $display("[%0d] line request %0d: op %0d accepted at %0d, answered at %0d, error %0d", tb_cycle,
+               i, line_txns[i].req.op, line_txns[i].t_accept[ErrorSlice % 2],
+               line_txns[i].t_response[ErrorSlice % 2], line_txns[i].error);
+      if (line_txns[i].req.op != OP_LOAD) continue;
+      loads++;
+      line_loads++;
+      if (!line_txns[i].error) begin
+        tb_fail($sformatf("load %0d of line %h was answered without the read error", i, line));
+      end
+    end
+
+    // Every accepted load counted once, on every slice
+    for (int c = 0; c < NumChiplets; c++) do_release(c, SCOPE_DEVICE, t);
+    wait_quiet();
+    read_counters();
+    for (int s = 0; s < NumSlices; s++) begin
+      settled = counter[s][CntReadHit] + counter[s][CntReadMiss] + counter[s][CntLoadJoin];
+      $display("[%0d] slice %0d: READ_HIT %0d + READ_MISS %0d + LOAD_JOIN %0d = %0d, %0d loads accepted",
+               tb_cycle, s, counter[s][CntReadHit], counter[s][CntReadMiss],
+               counter[s][CntLoadJoin], settled, seen_loads[s]);
+      if (settled != longint'(seen_loads[s])) begin
+        tb_fail($sformatf("slice %0d: READ_HIT + READ_MISS + LOAD_JOIN is %0d, %0d loads were accepted",
+                          s, settled, seen_loads[s]));
+      end
+    end
+    if (seen_loads[ErrorSlice] != loads) begin
+      tb_fail($sformatf("slice %0d: the port monitor saw %0d loads, %0d were issued", ErrorSlice,
+                        seen_loads[ErrorSlice], loads));
+    end
+    $display("[%0d] %0d loads issued to slice %0d, %0d of them to the failing line", tb_cycle, loads,
+             ErrorSlice, line_loads);
+    rd_err_left[line] = 0;
+    rd_err_decode = 1'b0;
+  endtask
+
+  //--------------------------------------------------------------------------
   // Dispatch
 
   task automatic run_load_test(input string name, output bit found);
@@ -262,6 +383,7 @@
         hbm_b_stall = 20;
         hammer_busy(4, "hammer_busy_backpressure");
       end
+      "counters_read_error": test_counters_read_error();
       default: found = 1'b0;
     endcase
   endtask

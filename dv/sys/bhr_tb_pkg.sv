@@ -78,6 +78,7 @@ package bhr_tb_pkg;
   bit line_tainted[line_t];
   bit rd_err_all;
   bit wr_err_all;
+  bit rd_err_decode;
 
   // Controller knobs (percent of cycles a ready or valid is held low)
   int unsigned hbm_ar_stall = 0;

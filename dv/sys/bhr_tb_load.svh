@@ -368,6 +368,220 @@
   endtask
 
   //--------------------------------------------------------------------------
+  // Request counters against the rings
+
+  // A GETS sent this long after the last load of its line at the slice was answered, with no
+  // load of the line open there, belongs to no live MSHR
+  localparam longint StaleMargin = 16;
+
+  // Transient request flits where they leave their requester, by slice and ring. A broadcast
+  // leaves as one flit on each ring, each naming every stop on its side. A predicted first
+  // attempt names the home and the predicted holder, so exactly one of its flits names the home,
+  // or, when the requester is the home, it leaves as one flit.
+  bit          counting_flits;
+  int unsigned flit_laps     [NumSlices][2];
+  int unsigned broadcast_first[NumSlices][2];
+  int unsigned broadcast_retry[NumSlices][2];
+  int unsigned predicted_first[NumSlices];
+  int unsigned predicted_flits[NumSlices];
+  int unsigned stale_requests[NumSlices];
+  int unsigned odd_flits;
+
+  // Open loads of each line at each port, and the last load answered
+  line_t  load_line    [NumSlices][MaxIds];
+  int     open_loads   [NumSlices][line_t];
+  longint load_answered[NumSlices][line_t];
+
+  function automatic void flits_reset();
+    for (int s = 0; s < NumSlices; s++) begin
+      flit_laps[s] = '{0, 0};
+      broadcast_first[s] = '{0, 0};
+      broadcast_retry[s] = '{0, 0};
+      predicted_first[s] = 0;
+      predicted_flits[s] = 0;
+      stale_requests[s] = 0;
+    end
+    odd_flits = 0;
+  endfunction
+
+  // Stops that a request from s reaches on one ring
+  function automatic slice_mask_t ring_side(int s, int ring);
+    slice_mask_t side;
+    side = '0;
+    for (int d = 0; d < NumSlices; d++) begin
+      if (d != s && route_clockwise(slice_id_t'(s), slice_id_t'(d)) == (ring == 0)) side[d] = 1'b1;
+    end
+    return side;
+  endfunction
+
+  // Classify one flit leaving slice s, skipping flits that come round again
+  function automatic void note_flit(int s, ring_req_t f, int ring);
+    slice_mask_t side;
+    int home;
+    if (f.valid !== 1'b1 || int'(f.msg.requester) != s) return;
+    if (!(f.msg.kind inside {REQ_GETS, REQ_GETX})) return;
+    if (flit_laps[s][ring] > 0) begin
+      flit_laps[s][ring]--;
+      return;
+    end
+    side = ring_side(s, ring);
+    home = int'(home_slice(f.msg.line));
+
+    // Count a GETS that no open load of its line explains, once per message
+    if (f.msg.kind == REQ_GETS && (f.msg.dest == side ? ring == 0 : home == s || f.msg.dest[home]) &&
+        !(open_loads[s].exists(f.msg.line) && open_loads[s][f.msg.line] > 0) &&
+        load_answered[s].exists(f.msg.line) &&
+        longint'(tb_cycle) - load_answered[s][f.msg.line] > StaleMargin) begin
+      stale_requests[s]++;
+      if (stale_requests[s] <= 2) begin
+        $display("[%0d] slice %0d sends a GETS for line %h (attempt %0d), %0d cycles after its last load there was answered",
+                 tb_cycle, s, f.msg.line, f.msg.attempt,
+                 longint'(tb_cycle) - load_answered[s][f.msg.line]);
+      end
+    end
+
+    // Sort into broadcasts, predicted first attempts and flits that fit neither
+    if ((f.msg.dest & ~side) != '0 || f.msg.dest == '0) begin
+      odd_flits++;
+      tb_fail($sformatf("slice %0d: request flit for line %h names stops %b, outside its ring's side %b",
+                        s, f.msg.line, f.msg.dest, side));
+    end else if (f.msg.dest == side) begin
+      if (f.msg.attempt == '0) broadcast_first[s][ring]++;
+      else broadcast_retry[s][ring]++;
+    end else if (f.msg.attempt != '0) begin
+      odd_flits++;
+      tb_fail($sformatf("slice %0d: retry for line %h (attempt %0d) sent to %b, not broadcast", s,
+                        f.msg.line, f.msg.attempt, f.msg.dest));
+    end else begin
+      predicted_flits[s]++;
+      if (home == s || f.msg.dest[home]) predicted_first[s]++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (mem_ready && counting_flits) begin
+      for (int s = 0; s < NumSlices; s++) begin
+        note_flit(s, cw_req_out[s], 0);
+        note_flit(s, ccw_req_out[s], 1);
+      end
+
+      // A flit back at its requester leaves again in the next cycle
+      for (int s = 0; s < NumSlices; s++) begin
+        if (cw_req_in[s].valid === 1'b1 && int'(cw_req_in[s].msg.requester) == s &&
+            cw_req_in[s].msg.kind inside {REQ_GETS, REQ_GETX}) begin
+          flit_laps[s][0]++;
+        end
+        if (ccw_req_in[s].valid === 1'b1 && int'(ccw_req_in[s].msg.requester) == s &&
+            ccw_req_in[s].msg.kind inside {REQ_GETS, REQ_GETX}) begin
+          flit_laps[s][1]++;
+        end
+      end
+    end
+
+    // Track open loads per line at every port
+    if (mem_ready) begin
+      for (int s = 0; s < NumSlices; s++) begin
+        if (req_valid[s] && req_ready[s] === 1'b1 && req[s].op == OP_LOAD) begin
+          line_t line;
+          line = addr_line(req[s].addr);
+          load_line[s][req[s].id] = line;
+          if (!open_loads[s].exists(line)) open_loads[s][line] = 0;
+          open_loads[s][line]++;
+        end
+        if (rsp_valid[s] === 1'b1 && rsp_ready[s] && rsp[s].op == OP_LOAD) begin
+          line_t line;
+          line = load_line[s][rsp[s].id];
+          if (open_loads[s].exists(line) && open_loads[s][line] > 0) open_loads[s][line]--;
+          load_answered[s][line] = longint'(tb_cycle);
+        end
+      end
+    end else begin
+      for (int s = 0; s < NumSlices; s++) begin
+        open_loads[s].delete();
+        load_answered[s].delete();
+      end
+    end
+  end
+
+  task automatic test_counters_first_attempt();
+    line_t pool[$];
+    int unsigned streams;
+    int unsigned per_set;
+    bhr_tb_txn t;
+    longint total_predicted;
+    longint total_retry;
+    longint total_stale;
+
+    streams = 6;
+    per_set = 24;
+    hard_timeout = 8;
+    hard_backoff = 3;
+    atomic_percent = 10;
+    void'($value$plusargs("streams=%d", streams));
+    void'($value$plusargs("per_set=%d", per_set));
+    void'($value$plusargs("timeout=%d", hard_timeout));
+    void'($value$plusargs("backoff=%d", hard_backoff));
+    void'($value$plusargs("atomics=%d", atomic_percent));
+
+    // Crowded sets, short timeouts and the predictor on
+    check_build();
+    if (!PredictorBuilt) tb_fail("the predictor is not built in this run");
+    make_crowded_pool(pool, per_set, 3, 64'h500000 + 64'h1000 * $urandom_range(255));
+    counter_window("first attempts");
+    program_timeouts();
+    flits_reset();
+    counting_flits = 1'b1;
+    $display("[%0d] %0d streams per chiplet, %0d ops each, %0d lines (%0d per crowded set), timeout %0d, backoff mask %0d",
+             tb_cycle, streams, ops_per_stream, pool.size(), per_set, hard_timeout, hard_backoff);
+    run_hard_streams(streams, ops_per_stream, pool);
+    $display("[%0d] streams done, draining the buffers", tb_cycle);
+    for (int c = 0; c < NumChiplets; c++) do_release(c, SCOPE_DEVICE, t);
+    wait_quiet();
+    counting_flits = 1'b0;
+    read_counters();
+
+    // Compare first attempts, predicted first attempts and retries with the rings
+    total_predicted = 0;
+    total_retry = 0;
+    total_stale = 0;
+    for (int s = 0; s < NumSlices; s++) begin
+      longint first;
+      first = longint'(broadcast_first[s][0]) + longint'(predicted_first[s]);
+      $display("[%0d] slice %0d: rings %0d first attempts (%0d predicted, %0d flits) and %0d retries, counters REQ_FIRST %0d PRED_UNICAST %0d REQ_RETRY %0d, %0d stale GETS",
+               tb_cycle, s, first, predicted_first[s], predicted_flits[s], broadcast_retry[s][0],
+               counter[s][CntReqFirst], counter[s][CntPredUnicast], counter[s][CntReqRetry],
+               stale_requests[s]);
+      if (broadcast_first[s][0] != broadcast_first[s][1] || broadcast_retry[s][0] != broadcast_retry[s][1]) begin
+        tb_fail($sformatf("slice %0d: broadcast flits differ between the rings (first %0d and %0d, retries %0d and %0d)",
+                          s, broadcast_first[s][0], broadcast_first[s][1], broadcast_retry[s][0],
+                          broadcast_retry[s][1]));
+      end
+      if (counter[s][CntReqFirst] != first) begin
+        tb_fail($sformatf("slice %0d: REQ_FIRST is %0d, %0d first attempts left on the rings", s,
+                          counter[s][CntReqFirst], first));
+      end
+      if (counter[s][CntPredUnicast] != longint'(predicted_first[s])) begin
+        tb_fail($sformatf("slice %0d: PRED_UNICAST is %0d, %0d first attempts went to a predicted set",
+                          s, counter[s][CntPredUnicast], predicted_first[s]));
+      end
+      if (counter[s][CntReqRetry] != longint'(broadcast_retry[s][0])) begin
+        tb_fail($sformatf("slice %0d: REQ_RETRY is %0d, %0d later attempts left on the rings", s,
+                          counter[s][CntReqRetry], broadcast_retry[s][0]));
+      end
+      total_predicted += longint'(predicted_first[s]);
+      total_retry += longint'(broadcast_retry[s][0]);
+      total_stale += longint'(stale_requests[s]);
+    end
+
+    // Require predictions and retries in the run
+    $display("[%0d] %0d predicted first attempts, %0d retries and %0d stale GETS over all slices",
+             tb_cycle, total_predicted, total_retry, total_stale);
+    if (total_predicted == 0) tb_fail("no first attempt went to a predicted set");
+    if (total_retry == 0) tb_fail("no request was retried");
+    expect_checks(NumChiplets * streams * ops_per_stream / 4);
+  endtask
+
+  //--------------------------------------------------------------------------
   // Dispatch
 
   task automatic run_load_test(input string name, output bit found);
@@ -384,6 +598,7 @@
         hammer_busy(4, "hammer_busy_backpressure");
       end
       "counters_read_error": test_counters_read_error();
+      "counters_first_attempt": test_counters_first_attempt();
       default: found = 1'b0;
     endcase
   endtask

@@ -35,9 +35,6 @@ module bhr_snoop
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
   localparam int unsigned DupTagBits = $bits(dup_tag_t);
 
-  // A count no line can hold marks a way as unknown, so the filter keeps every snoop for it
-  localparam token_cnt_t UnknownCount = '1;
-
   // Snoop queue
   ring_req_msg_t queue_q[QueueDepth];
   logic [QueueIdxW-1:0] head_q;
@@ -52,7 +49,6 @@ module bhr_snoop
   logic filter_valid_q;
   ring_req_msg_t filter_msg_q;
   set_t filter_set_q;
-  logic filter_on_q;
   logic filter_first_q;
   logic filter_drop;
   logic filter_leaves;
@@ -63,15 +59,15 @@ module bhr_snoop
   logic bypass;
 
   // Duplicate tag arrays, one per way
-  logic sweep_q;
-  set_t sweep_set_q;
+  logic [Sets-1:0] set_known_q;
+  logic write_first;
   set_t read_set;
   logic [Ways-1:0] dtag_we;
-  set_t dtag_waddr;
-  dup_tag_t dtag_wdata;
   dup_tag_t rdata[Ways];
   dup_tag_t way_tag[Ways];
+  logic read_known_q;
   logic [Ways-1:0] early_hit_q;
+  way_t early_way_q;
   dup_tag_t early_data_q;
   logic [Ways-1:0] keep_way;
 
@@ -118,14 +114,12 @@ module bhr_snoop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       filter_valid_q <= 1'b0;
-      filter_on_q <= 1'b0;
       filter_first_q <= 1'b0;
       out_valid_q <= 1'b0;
     end else begin
       filter_first_q <= pop;
       if (pop) begin
         filter_valid_q <= 1'b1;
-        filter_on_q <= !sweep_q;
       end else if (filter_leaves) begin
         filter_valid_q <= 1'b0;
       end
@@ -151,32 +145,21 @@ module bhr_snoop
     end
   end
 
-  // Clear the duplicate tags to unknown after reset, one set per cycle
+  // A set reads as empty until its first write, which clears every other way of the set. This
+  // follows the tag array, so the filter knows every way from reset without a clearing pass.
+  assign write_first = dtag_wr_valid_i && !set_known_q[dtag_wr_set_i];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q <= 1'b1;
-      sweep_set_q <= '0;
-    end else if (sweep_q && !dtag_wr_valid_i) begin
-      sweep_set_q <= sweep_set_q + 1'b1;
-      if (int'(sweep_set_q) == int'(Sets) - 1) begin
-        sweep_q <= 1'b0;
-      end
+      set_known_q <= '0;
+    end else if (dtag_wr_valid_i) begin
+      set_known_q[dtag_wr_set_i] <= 1'b1;
     end
   end
 
-  // Pipeline writes take the ports ahead of the sweep
   always_comb begin
-    dtag_waddr = dtag_wr_set_i;
-    dtag_wdata = dtag_wr_i;
-    dtag_we = '0;
-    if (dtag_wr_valid_i) begin
-      dtag_we[dtag_wr_way_i] = 1'b1;
-    end else if (sweep_q) begin
-      dtag_waddr = sweep_set_q;
-      dtag_wdata = '0;
-      dtag_wdata.tokens = UnknownCount;
-      dtag_wdata.owner = 1'b1;
-      dtag_we = '1;
+    for (int unsigned way = 0; way < Ways; way++) begin
+      dtag_we[way] = dtag_wr_valid_i && ((dtag_wr_way_i == way_t'(way)) || write_first);
     end
   end
 
@@ -190,51 +173,54 @@ module bhr_snoop
         .Width(DupTagBits)
     ) u_dtag (
         .clk_i  (clk_i),
-        .re_i   (pop && !(dtag_we[way] && (dtag_waddr == read_set))),
+        .re_i   (pop && !(dtag_we[way] && (dtag_wr_set_i == read_set))),
         .raddr_i(read_set),
         .rdata_o(way_rdata),
         .we_i   (dtag_we[way]),
-        .waddr_i(dtag_waddr),
-        .wdata_i(dtag_wdata)
+        .waddr_i(dtag_wr_set_i),
+        .wdata_i((dtag_wr_way_i == way_t'(way)) ? dtag_wr_i : '0)
     );
 
     assign rdata[way] = dup_tag_t'(way_rdata);
   end
 
-  // A write in the read cycle replaces the read data of its way
+  // A write in the read cycle replaces the read data of the ways it writes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      early_hit_q <= '0;
+      early_hit_q  <= '0;
+      read_known_q <= 1'b0;
     end else if (pop) begin
+      read_known_q <= set_known_q[read_set];
       for (int unsigned way = 0; way < Ways; way++) begin
-        early_hit_q[way] <= dtag_we[way] && (dtag_waddr == read_set);
+        early_hit_q[way] <= dtag_we[way] && (dtag_wr_set_i == read_set);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (pop) begin
-      early_data_q <= dtag_wdata;
+      early_way_q  <= dtag_wr_way_i;
+      early_data_q <= dtag_wr_i;
     end
   end
 
   // Keep a queued snoop when some way with its partial tag could answer it
   always_comb begin
     for (int unsigned way = 0; way < Ways; way++) begin
-      way_tag[way] = early_hit_q[way] ? early_data_q : rdata[way];
-      if (dtag_we[way] && (dtag_waddr == filter_set_q)) begin
-        way_tag[way] = dtag_wdata;
+      way_tag[way] = read_known_q ? rdata[way] : '0;
+      if (early_hit_q[way]) begin
+        way_tag[way] = (early_way_q == way_t'(way)) ? early_data_q : '0;
+      end
+      if (dtag_we[way] && (dtag_wr_set_i == filter_set_q)) begin
+        way_tag[way] = (dtag_wr_way_i == way_t'(way)) ? dtag_wr_i : '0;
       end
       keep_way[way] = (way_tag[way].partial_tag == dup_partial(line_tag(filter_msg_q.line))) &&
           (way_tag[way].tokens != '0) && ((filter_msg_q.kind == REQ_GETX) || way_tag[way].owner);
-      if (way_tag[way].tokens == UnknownCount) begin
-        keep_way[way] = 1'b1;
-      end
     end
   end
 
   // Decide in the first cycle only, because later writes to the set are not tracked
-  assign filter_drop = filter_valid_q && filter_first_q && filter_on_q && (keep_way == '0);
+  assign filter_drop = filter_valid_q && filter_first_q && (keep_way == '0);
 
   // Register the drop for the counters
   always_ff @(posedge clk_i or negedge rst_ni) begin

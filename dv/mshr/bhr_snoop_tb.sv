@@ -37,9 +37,10 @@ module bhr_snoop_tb;
       .dtag_wr_i      (dtag_wr)
   );
 
-  // Reference duplicate tags; a way never written since the sweep is unknown
+  // Reference duplicate tags. A set reads as empty until its first write, which clears every
+  // other way of the set, as in the tag array.
   dup_tag_t ref_tag[Sets][Ways];
-  bit ref_known[Sets][Ways];
+  bit ref_written[Sets];
 
   // Accepted snoops not yet resolved
   typedef struct {
@@ -73,17 +74,21 @@ module bhr_snoop_tb;
   function automatic bit reply_empty_now(ring_req_msg_t msg, bit with_write);
     set_t set;
     dup_tag_t value;
-    bit known;
+    bit written;
     set = set_index(msg.line);
     for (int unsigned way = 0; way < Ways; way++) begin
       value = ref_tag[set][way];
-      known = ref_known[set][way];
-      if (with_write && dtag_wr_valid && dtag_wr_set == set && dtag_wr_way == way_t'(way)) begin
-        value = dtag_wr;
-        known = 1'b1;
+      written = ref_written[set];
+      if (with_write && dtag_wr_valid && dtag_wr_set == set) begin
+        if (dtag_wr_way == way_t'(way)) begin
+          value = dtag_wr;
+        end else if (!written) begin
+          value = '0;
+        end
+        written = 1'b1;
       end
-      if (!known) begin
-        return 1'b0;
+      if (!written) begin
+        value = '0;
       end
       if (value.partial_tag == dup_partial(
               line_tag(msg.line)
@@ -141,16 +146,14 @@ module bhr_snoop_tb;
     writes_on = 1'b0;
     serial = 0;
     for (int unsigned s = 0; s < Sets; s++) begin
-      for (int unsigned w = 0; w < Ways; w++) begin
-        ref_known[s][w] = 1'b0;
-      end
+      ref_written[s] = 1'b0;
     end
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     cycle = 0;
     $display("snoop: reset released, %0d sets, %0d ways", Sets, Ways);
 
-    // Snoops during the sweep are never dropped
+    // Snoops before any tag write find every set empty
     phase = 0;
     repeat (Sets + 4) begin
       @(negedge clk);
@@ -162,8 +165,8 @@ module bhr_snoop_tb;
     end
     drain();
 
-    // Clear the ways of the pool sets
-    $display("snoop: sweep done at cycle %0d, clearing the pool sets", cycle);
+    // Write every way of the pool sets
+    $display("snoop: cycle %0d, writing the pool sets", cycle);
     for (int unsigned i = 0; i < PoolLines; i++) begin
       for (int unsigned w = 0; w < Ways; w++) begin
         @(negedge clk);
@@ -275,13 +278,13 @@ module bhr_snoop_tb;
       empty_now = pending[i].queued && reply_empty(pending[i].msg);
       pending[i].ever_empty |= empty_now;
       pending[i].always_empty &= empty_now;
-      if (dtag_wr_valid || phase == 0) begin
+      if (dtag_wr_valid) begin
         pending[i].quiet = 1'b0;
       end
     end
 
     // The filter decides on the tags as written up to its own cycle
-    if (dut.filter_valid_q && dut.filter_first_q && dut.filter_on_q) begin
+    if (dut.filter_valid_q && dut.filter_first_q) begin
       decisions++;
       if (dut.filter_drop !== reply_empty_now(dut.filter_msg_q, 1'b1)) begin
         fail($sformatf(
@@ -306,7 +309,7 @@ module bhr_snoop_tb;
       entry.queued = dut_busy();
       entry.ever_empty = entry.queued && reply_empty(rx);
       entry.always_empty = entry.ever_empty;
-      entry.quiet = !dtag_wr_valid && (phase != 0);
+      entry.quiet = !dtag_wr_valid;
       pending.push_back(entry);
     end
 
@@ -337,8 +340,13 @@ module bhr_snoop_tb;
 
     // Tag writes land at the clock edge, and the filter also sees the write of its cycle
     if (dtag_wr_valid) begin
-      ref_tag[dtag_wr_set][dtag_wr_way]   = dtag_wr;
-      ref_known[dtag_wr_set][dtag_wr_way] = 1'b1;
+      if (!ref_written[dtag_wr_set]) begin
+        for (int unsigned w = 0; w < Ways; w++) begin
+          ref_tag[dtag_wr_set][w] = '0;
+        end
+        ref_written[dtag_wr_set] = 1'b1;
+      end
+      ref_tag[dtag_wr_set][dtag_wr_way] = dtag_wr;
       foreach (pending[i]) begin
         empty_now = pending[i].queued && reply_empty(pending[i].msg);
         pending[i].ever_empty |= empty_now;

@@ -288,28 +288,55 @@ module bhr_ring_req_class
     end
   end
 
-  // Grant in that order. A flit that needs a busy or full queue keeps its bit and goes
-  // round.
+  // Snoop ejection queue. Both rings can bring a snoop in one cycle, and a flit refused here goes
+  // a whole lap round, so a second snoop waits here instead. An empty queue passes a snoop
+  // straight to a ready responder.
+  localparam int unsigned SnoopEntries = 4;
+  localparam int unsigned SnoopCountW = $clog2(SnoopEntries + 1);
+
+  logic                            sq_valid;
+  ring_req_msg_t                   sq_head;
+  logic          [SnoopCountW-1:0] sq_count;
+  logic          [            1:0] sq_push;
+  ring_req_msg_t [            1:0] sq_data;
+  logic                            sq_pop;
+  logic                            snoop_direct;
+  int unsigned                     snoop_room;
+
+  assign snoop_direct = !sq_valid && snp_ready_i;
+  assign snoop_room   = SnoopEntries - int'(sq_count) + (snp_ready_i ? 1 : 0);
+
+  // Grant in that order. A flit that needs a full queue keeps its bit and goes round.
   always_comb begin
-    logic snoop_used;
+    int unsigned snoops;
+    int unsigned port;
     logic home_used;
-    snoop_used = 1'b0;
+    snoops = 0;
+    port = 0;
     home_used = 1'b0;
     cand_grant = '0;
     snp_valid_o = 1'b0;
     hreq_valid_o = 1'b0;
-    snp_o = cand_msg[0];
+    snp_o = sq_head;
     hreq_o = cand_msg[0];
+    sq_push = '0;
+    sq_data = {cand_msg[0], cand_msg[0]};
     for (int unsigned rank = 0; rank < Candidates; rank++) begin
       for (int unsigned cand = 0; cand < Candidates; cand++) begin
         if ((order[rank] == cand) && cand_valid[cand]
-            && (!cand_snoop[cand] || (snp_ready_i && !snoop_used))
+            && (!cand_snoop[cand] || ((snoops < snoop_room) && (snoops < 2)))
             && (!cand_home[cand] || (hreq_ready_i && !home_used))) begin
           cand_grant[cand] = 1'b1;
           if (cand_snoop[cand]) begin
-            snoop_used = 1'b1;
-            snp_valid_o = 1'b1;
-            snp_o = cand_msg[cand];
+            if (snoop_direct && (snoops == 0)) begin
+              snp_valid_o = 1'b1;
+              snp_o = cand_msg[cand];
+            end else begin
+              port = snoop_direct ? (snoops - 1) : snoops;
+              sq_push[port] = 1'b1;
+              sq_data[port] = cand_msg[cand];
+            end
+            snoops++;
           end
           if (cand_home[cand]) begin
             home_used = 1'b1;
@@ -319,7 +346,28 @@ module bhr_ring_req_class
         end
       end
     end
+    if (sq_valid) begin
+      snp_valid_o = snp_ready_i;
+      snp_o = sq_head;
+    end
   end
+
+  assign sq_pop = sq_valid && snp_ready_i;
+
+  bhr_ring_fifo #(
+    .T     (ring_req_msg_t),
+    .Depth (SnoopEntries),
+    .Pushes(2)
+  ) u_snoop_queue (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .push_i (sq_push),
+    .data_i (sq_data),
+    .pop_i  (sq_pop),
+    .valid_o(sq_valid),
+    .data_o (sq_head),
+    .count_o(sq_count)
+  );
 
   assign cw_eject  = cand_grant[0];
   assign ccw_eject = cand_grant[1];

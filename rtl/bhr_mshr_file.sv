@@ -245,6 +245,7 @@ module bhr_mshr_file
   logic [TargetIdxW-1:0] eng_issue_slot;
   logic eng_end;
   logic eng_decide;
+  mshr_idx_t eng_decide_idx;
   logic [1:0] eng_decision;
   logic eng_resume;
 
@@ -325,7 +326,7 @@ module bhr_mshr_file
         .hold_done_slot_i(hold_done_slot_i),
         .hold_done_served_i(hold_done_served_i),
         .hold_end_i(eng_end && (eng_idx == mshr_idx_t'(e))),
-        .decide_i(eng_decide && (eng_idx == mshr_idx_t'(e))),
+        .decide_i(eng_decide && (eng_decide_idx == mshr_idx_t'(e))),
         .decision_i(eng_decision),
         .resume_i(eng_resume && (eng_idx == mshr_idx_t'(e))),
         .free_o(free[e]),
@@ -406,7 +407,7 @@ module bhr_mshr_file
 
   // Compare at P1 against the state after this cycle's allocation and retirement
   assign retire_mask = retiring
-      | ((eng_decide && (eng_decision == DecideRetire)) ? (mshr_mask_t'(1) << eng_idx) : '0);
+      | ((eng_decide && (eng_decision == DecideRetire)) ? (mshr_mask_t'(1) << eng_decide_idx) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -568,7 +569,7 @@ module bhr_mshr_file
       .home_i          (home_q),
       .sector_i        (sector_q),
       .pred_drop_i     (pred_drop),
-      .pred_drop_idx_i (eng_idx),
+      .pred_drop_idx_i (eng_decide_idx),
       .pred_hit_i      (pred_hit_i),
       .pred_dest_i     (pred_dest_i),
       .fast_send_o     (fast_send),
@@ -633,6 +634,7 @@ module bhr_mshr_file
       .end_valid_o       (eng_end),
       .pers_done_o       (pers_done_o),
       .decide_valid_o    (eng_decide),
+      .decide_idx_o      (eng_decide_idx),
       .decision_o        (eng_decision),
       .resume_valid_o    (eng_resume)
   );

@@ -62,6 +62,7 @@ module bhr_mshr_hold
     output logic end_valid_o,
     output logic pers_done_o,
     output logic decide_valid_o,
+    output mshr_idx_t decide_idx_o,
     output logic [1:0] decision_o,
     output logic resume_valid_o
 );
@@ -108,6 +109,8 @@ module bhr_mshr_hold
   logic pers_done_q;
   logic [PassW-1:0] passes_q;
   logic take;
+  logic deciding;
+  eng_state_e take_state;
   logic in_flight;
 
   // Winner of the held line
@@ -117,14 +120,31 @@ module bhr_mshr_hold
   logic [SettleW-1:0] settle_q;
   logic winner_known;
 
-  // Round-robin pick among waiting entries
+  // Round-robin pick among waiting entries, with the persistent request first because every
+  // other slice waits for its hold. It goes first only when the last pick was not its own, and it
+  // leaves the rotation alone, so that a persistent request holding again cannot starve others.
   mshr_idx_t rr_q;
+  logic pers_last_q;
+  logic pers_first;
   mshr_idx_t pick;
   logic pick_found;
+  mshr_idx_t pers_pick;
+  logic pers_found;
 
   mshr_mask_t waiting;
 
   assign waiting = req_i | yield_i;
+
+  always_comb begin
+    pers_pick  = '0;
+    pers_found = 1'b0;
+    for (int unsigned i = 0; i < NumMshrs; i++) begin
+      if (req_i[i] && persistent_i[i]) begin
+        pers_pick  = pers_pick | mshr_idx_t'(i);
+        pers_found = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     pick = '0;
@@ -141,10 +161,17 @@ module bhr_mshr_hold
         pick_found = 1'b1;
       end
     end
+    if (pers_first) begin
+      pick = pers_pick;
+    end
   end
 
-  // A yielding entry is taken only to look at its winner again
-  assign take = (state_q == ENG_IDLE) && pick_found;
+  assign pers_first = pers_found && !pers_last_q;
+
+  // A yielding entry is taken only to look at its winner again. The next entry is taken in the
+  // cycle the last one is decided, so that back-to-back holds lose no cycle.
+  assign deciding = (state_q == ENG_WAIT) && !in_flight && winner_known;
+  assign take = ((state_q == ENG_IDLE) || deciding) && pick_found;
   assign pick_valid_o = take && req_i[pick];
   assign idx_o = take ? pick : idx_q;
 
@@ -188,6 +215,16 @@ module bhr_mshr_hold
   assign in_flight = issued_i[idx_q] != '0;
   assign targets_left = (unserved_i[idx_q] != '0) || (tgt_valid_i && (tgt_idx_i == idx_q));
 
+  // Start with the targets, or go straight to the parked requests when no target is left to
+  // replay or outstanding
+  always_comb begin
+    take_state = req_i[pick] ? ENG_TARGETS : ENG_CHECK;
+    if (req_i[pick] && (unserved_i[pick] == '0) && (issued_i[pick] == '0)
+        && !(tgt_valid_i && (tgt_idx_i == pick))) begin
+      take_state = ENG_PARK;
+    end
+  end
+
   // Step through targets, parked requests, the drain and the wait for outcomes
   always_comb begin
     state_d = state_q;
@@ -203,7 +240,7 @@ module bhr_mshr_hold
     case (state_q)
       ENG_IDLE: begin
         if (pick_found) begin
-          state_d = req_i[pick] ? ENG_TARGETS : ENG_CHECK;
+          state_d = take_state;
           remaining_d = unserved_i[pick];
           out_valid_d = 1'b0;
         end
@@ -252,10 +289,15 @@ module bhr_mshr_hold
         end
       end
       ENG_WAIT: begin
-        if (!in_flight && winner_known) begin
+        if (deciding) begin
           decide_valid_o = 1'b1;
           state_d = ENG_IDLE;
           decision_o = decide(idx_q);
+          if (pick_found) begin
+            state_d = take_state;
+            remaining_d = unserved_i[pick];
+            out_valid_d = 1'b0;
+          end
         end
       end
       default: state_d = ENG_IDLE;
@@ -291,6 +333,7 @@ module bhr_mshr_hold
       out_valid_q <= 1'b0;
       idx_q <= '0;
       rr_q <= '0;
+      pers_last_q <= 1'b0;
       pers_done_q <= 1'b0;
       passes_q <= '0;
       sent_q <= '0;
@@ -312,7 +355,10 @@ module bhr_mshr_hold
       end
       if (take) begin
         idx_q <= pick;
-        rr_q <= pick + 1'b1;
+        pers_last_q <= pers_first;
+        if (!pers_first) begin
+          rr_q <= pick + 1'b1;
+        end
         passes_q <= '0;
       end else if (hold_valid_o && hold_ready_i) begin
         passes_q <= passes_q + 1'b1;
@@ -352,6 +398,7 @@ module bhr_mshr_hold
       && hold_ready_i;
   assign issue_slot_o = out_slot_q;
   assign hpark_idx_o = idx_q;
+  assign decide_idx_o = idx_q;
   assign pers_done_o = pers_done_q;
 
   // A replay holds until taken, unless an older target of the hold stayed
@@ -361,6 +408,7 @@ module bhr_mshr_hold
   `BHR_ASSERT(park_done_expected,
               !hpark_done_i || (state_q == ENG_PARK) || (state_q == ENG_PARK_WAIT), clk_i, rst_ni)
   `BHR_ASSERT_ONEHOT0(one_target_in_flight, issued_i[idx_q], clk_i, rst_ni)
+  `BHR_ASSERT_ONEHOT0(one_persistent_waiting, req_i & persistent_i, clk_i, rst_ni)
   `BHR_COVER(hold_restart, decide_valid_o && (decision_o == DecideRestart), clk_i, rst_ni)
   `BHR_COVER(hold_again, decide_valid_o && (decision_o == DecideRehold), clk_i, rst_ni)
   `BHR_COVER(hold_yield, decide_valid_o && (decision_o == DecideYield), clk_i, rst_ni)

@@ -1827,7 +1827,8 @@ module bhr_mshr_tb;
     do_alloc(line, NEED_WRITE, 0, 0, idx);
     give_state(idx, Tokens, 1);
     when = cycle;
-    while (dut.u_hold.state_q != 2 && cycle < when + 50) begin
+    // An entry with no target goes from the pick straight to its parked requests
+    while (dut.u_hold.state_q != 2 && dut.u_hold.state_q != 3 && cycle < when + 50) begin
       step();
     end
     act_tgt = 1;

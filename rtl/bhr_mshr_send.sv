@@ -109,7 +109,7 @@ module bhr_mshr_send
   end
 
   // Pick the first waiting entry above the last one loaded, else the lowest, so that every
-  // waiting entry is loaded before any other is loaded twice
+  // waiting entry of a kind is loaded before another of that kind is loaded twice
   typedef struct packed {
     logic      found;
     mshr_idx_t idx;
@@ -136,11 +136,22 @@ module bhr_mshr_send
   endfunction
 
   mshr_mask_t above_q;
+  mshr_mask_t retry_req;
+  mshr_mask_t send_set;
   pick_t pick_above;
   pick_t pick_any;
 
-  assign pick_above = lowest_set(send_req_i & above_q);
-  assign pick_any   = lowest_set(send_req_i);
+  // Retries go ahead of first attempts. Their earlier attempt has already waited its turn, and
+  // an entry has at most two of them, so first attempts still move.
+  always_comb begin
+    for (int unsigned e = 0; e < NumMshrs; e++) begin
+      retry_req[e] = send_req_i[e] && (attempt_i[e] != '0);
+    end
+  end
+
+  assign send_set   = (retry_req != '0) ? retry_req : send_req_i;
+  assign pick_above = lowest_set(send_set & above_q);
+  assign pick_any   = lowest_set(send_set);
   assign send_found = pick_any.found;
   assign send_pick  = pick_above.found ? pick_above.idx : pick_any.idx;
 

@@ -168,6 +168,7 @@ module bhr_mshr_file
   mshr_mask_t error;
   mshr_mask_t has_read;
   mshr_mask_t has_all;
+  mshr_mask_t retried;
   mshr_mask_t met;
   need_e need[NumMshrs];
   attempt_t attempt[NumMshrs];
@@ -288,6 +289,7 @@ module bhr_mshr_file
 
     assign alloc_this[e] = alloc_valid_i && (free_idx_q == mshr_idx_t'(e));
     assign need_write[e] = (need[e] == NEED_WRITE);
+    assign retried[e] = (attempt[e] != '0);
 
     bhr_mshr_entry #(
         .TimeW(TimeW)
@@ -611,6 +613,7 @@ module bhr_mshr_file
       .issued_i          (issued),
       .error_i           (error),
       .persistent_i      (persistent),
+      .retried_i         (retried),
       .need_write_i      (need_write),
       .has_read_i        (has_read),
       .has_all_i         (has_all),

@@ -27,6 +27,7 @@ module bhr_mshr_hold
     input logic [TargetsPerMshr-1:0] issued_i[NumMshrs],
     input mshr_mask_t error_i,
     input mshr_mask_t persistent_i,
+    input mshr_mask_t retried_i,
     input mshr_mask_t need_write_i,
     input mshr_mask_t has_read_i,
     input mshr_mask_t has_all_i,
@@ -120,28 +121,37 @@ module bhr_mshr_hold
   logic [SettleW-1:0] settle_q;
   logic winner_known;
 
-  // Round-robin pick among waiting entries, with the persistent request first because every
-  // other slice waits for its hold. It goes first only when the last pick was not its own, and it
-  // leaves the rotation alone, so that a persistent request holding again cannot starve others.
+  // Round-robin pick among waiting entries, with lines that other slices wait for first: the
+  // persistent request, then an entry that needed a retry or holds every token for a write. Such
+  // an entry goes first only when the last pick was not one, and it leaves the rotation alone,
+  // so that one holding again cannot starve the others.
   mshr_idx_t rr_q;
-  logic pers_last_q;
-  logic pers_first;
+  logic prio_last_q;
+  logic prio_first;
   mshr_idx_t pick;
   logic pick_found;
-  mshr_idx_t pers_pick;
-  logic pers_found;
+  mshr_idx_t prio_pick;
+  logic prio_found;
 
   mshr_mask_t waiting;
+  mshr_mask_t contended;
 
-  assign waiting = req_i | yield_i;
+  assign waiting   = req_i | yield_i;
+  assign contended = req_i & (retried_i | need_write_i);
 
   always_comb begin
-    pers_pick  = '0;
-    pers_found = 1'b0;
+    prio_pick  = '0;
+    prio_found = 1'b0;
+    for (int i = NumMshrs - 1; i >= 0; i--) begin
+      if (contended[i]) begin
+        prio_pick  = mshr_idx_t'(i);
+        prio_found = 1'b1;
+      end
+    end
     for (int unsigned i = 0; i < NumMshrs; i++) begin
       if (req_i[i] && persistent_i[i]) begin
-        pers_pick  = pers_pick | mshr_idx_t'(i);
-        pers_found = 1'b1;
+        prio_pick  = mshr_idx_t'(i);
+        prio_found = 1'b1;
       end
     end
   end
@@ -161,12 +171,12 @@ module bhr_mshr_hold
         pick_found = 1'b1;
       end
     end
-    if (pers_first) begin
-      pick = pers_pick;
+    if (prio_first) begin
+      pick = prio_pick;
     end
   end
 
-  assign pers_first = pers_found && !pers_last_q;
+  assign prio_first = prio_found && !prio_last_q;
 
   // A yielding entry is taken only to look at its winner again. The next entry is taken in the
   // cycle the last one is decided, so that back-to-back holds lose no cycle.
@@ -333,7 +343,7 @@ module bhr_mshr_hold
       out_valid_q <= 1'b0;
       idx_q <= '0;
       rr_q <= '0;
-      pers_last_q <= 1'b0;
+      prio_last_q <= 1'b0;
       pers_done_q <= 1'b0;
       passes_q <= '0;
       sent_q <= '0;
@@ -355,8 +365,8 @@ module bhr_mshr_hold
       end
       if (take) begin
         idx_q <= pick;
-        pers_last_q <= pers_first;
-        if (!pers_first) begin
+        prio_last_q <= prio_first;
+        if (!prio_first) begin
           rr_q <= pick + 1'b1;
         end
         passes_q <= '0;

@@ -136,16 +136,31 @@ module bhr_mshr_send
   endfunction
 
   mshr_mask_t above_q;
+  mshr_mask_t sent_before_q;
   mshr_mask_t retry_req;
   mshr_mask_t send_set;
   pick_t pick_above;
   pick_t pick_any;
 
-  // Retries go ahead of first attempts. Their earlier attempt has already waited its turn, and
-  // an entry has at most two of them, so first attempts still move.
+  // Retries, and new attempts after a hold lost the line, go ahead of first requests. Their
+  // earlier request has already waited its turn, and an entry sends only a few before it
+  // escalates or is served, so first requests still move.
   always_comb begin
     for (int unsigned e = 0; e < NumMshrs; e++) begin
-      retry_req[e] = send_req_i[e] && (attempt_i[e] != '0);
+      retry_req[e] = send_req_i[e] && ((attempt_i[e] != '0) || sent_before_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_before_q <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        sent_before_q[alloc_idx_i] <= alloc_done_o;
+      end
+      if (sent_o) begin
+        sent_before_q[sent_idx_o] <= 1'b1;
+      end
     end
   end
 

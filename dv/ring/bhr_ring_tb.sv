@@ -68,6 +68,7 @@ module bhr_ring_tb;
   int unsigned         rsp_sent;
   int unsigned         rsp_delivered;
   int unsigned         late_deliveries;
+  int unsigned         late_snoops;
   int unsigned         pairs_exhausted;
   int unsigned         next_uid;
 
@@ -182,6 +183,9 @@ module bhr_ring_tb;
     end
     if (now - req_sb[uid].born > ring_latency() + 4) begin
       late_deliveries++;
+      if (!home && (home_slice(msg.line) != slice_id_t'(dest))) begin
+        late_snoops++;
+      end
     end
     if ((req_sb[uid].snoop_left == '0) && (req_sb[uid].home_left == '0)) begin
       req_sb.delete(uid);
@@ -889,6 +893,7 @@ module bhr_ring_tb;
     rsp_sent = 0;
     rsp_delivered = 0;
     late_deliveries = 0;
+    late_snoops = 0;
     pairs_exhausted = 0;
     starve_max_wait = 0;
     starve_count = 0;
@@ -940,6 +945,14 @@ module bhr_ring_tb;
         preq_on = '0;
         rsp_on = 8'b1110_0000;
         rsp_dests = 8'b0000_1110;
+        broadcast_only = 1'b1;
+      end
+      "snoops": begin
+        // Broadcasts only, every queue ready, so that both rings often bring a snoop to one stop
+        // in the same cycle
+        treq_pct = 8;
+        preq_pct = 0;
+        ready_pct = 100;
         broadcast_only = 1'b1;
       end
       "memready": begin
@@ -1011,9 +1024,16 @@ module bhr_ring_tb;
 
     // Per-test checks
     if ((req_sent == 0) || (rsp_sent == 0)) fail("no traffic was generated");
-    if ((test_name != "starve") && (pers_sent == 0)) fail("no persistent traffic was generated");
+    if ((test_name != "starve") && (test_name != "snoops") && (pers_sent == 0)) begin
+      fail("no persistent traffic was generated");
+    end
     if ((test_name == "full") && (late_deliveries == 0)) fail("no flit went round");
     if ((test_name == "full") && (pairs_exhausted == 0)) fail("no source ran out of credits");
+    if (test_name == "snoops") begin
+      $display("snoop copies that went round at a stop other than the home: %0d", late_snoops);
+      if (req_delivered < 1000) fail("too few requests delivered");
+      if (late_snoops != 0) fail("a snoop went round although its stop's snoop queue had room");
+    end
     if (test_name == "starve") begin
       $display("slice 0: %0d persistent messages, worst injection wait %0d cycles (bound %0d)",
                starve_count, starve_max_wait, WaitBound + (N - 1) + ring_latency());

@@ -51,7 +51,7 @@
   function automatic int unsigned hot_open(int s, int hot);
     int unsigned open;
     open = 0;
-    foreach (busy_live_hot[s][i]) begin
+    for (int i = 0; i < busy_live_hot[s].size(); i++) begin
       if (!busy_live_hot[s][i].done && busy_live_hot[s][i].stream == hot + 1) open++;
     end
     return open;

@@ -385,7 +385,6 @@
   int unsigned predicted_first[NumSlices];
   int unsigned predicted_flits[NumSlices];
   int unsigned stale_requests[NumSlices];
-  int unsigned odd_flits;
 
   // Open loads of each line at each port, and the last load answered
   line_t  load_line    [NumSlices][MaxIds];
@@ -401,7 +400,6 @@
       predicted_flits[s] = 0;
       stale_requests[s] = 0;
     end
-    odd_flits = 0;
   endfunction
 
   // Stops that a request from s reaches on one ring
@@ -442,14 +440,12 @@
 
     // Sort into broadcasts, predicted first attempts and flits that fit neither
     if ((f.msg.dest & ~side) != '0 || f.msg.dest == '0) begin
-      odd_flits++;
       tb_fail($sformatf("slice %0d: request flit for line %h names stops %b, outside its ring's side %b",
                         s, f.msg.line, f.msg.dest, side));
     end else if (f.msg.dest == side) begin
       if (f.msg.attempt == '0) broadcast_first[s][ring]++;
       else broadcast_retry[s][ring]++;
     end else if (f.msg.attempt != '0) begin
-      odd_flits++;
       tb_fail($sformatf("slice %0d: retry for line %h (attempt %0d) sent to %b, not broadcast", s,
                         f.msg.line, f.msg.attempt, f.msg.dest));
     end else begin

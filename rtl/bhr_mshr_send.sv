@@ -21,6 +21,7 @@ module bhr_mshr_send
 
     // Entries waiting to send
     input mshr_mask_t send_req_i,
+    input mshr_mask_t sending_i,
     input mshr_mask_t need_write_i,
     input attempt_t   attempt_i   [NumMshrs],
     input line_t      line_i      [NumMshrs],
@@ -55,6 +56,7 @@ module bhr_mshr_send
   logic treq_valid_q;
   ring_req_msg_t treq_q;
   mshr_idx_t treq_idx_q;
+  logic treq_held;
   logic treq_load_ok;
   logic direct;
   logic send_found;
@@ -106,14 +108,74 @@ module bhr_mshr_send
     alloc_msg.sector = alloc_sector_i;
   end
 
-  // Pick the lowest entry waiting to send
+  // Pick the first waiting entry above the last one loaded, else the lowest, so that every
+  // waiting entry of a kind is loaded before another of that kind is loaded twice
+  typedef struct packed {
+    logic      found;
+    mshr_idx_t idx;
+  } pick_t;
+
+  localparam int unsigned SearchW = 1 << MshrIdxW;
+
+  // Find the lowest set bit in a tree of two-way picks, one level per index bit
+  function automatic pick_t lowest_set(input mshr_mask_t mask);
+    logic [SearchW-1:0] found;
+    mshr_idx_t idx[SearchW];
+    found = '0;
+    found[NumMshrs-1:0] = mask;
+    for (int unsigned leaf = 0; leaf < SearchW; leaf++) begin
+      idx[leaf] = mshr_idx_t'(leaf);
+    end
+    for (int unsigned width = SearchW >> 1; width >= 1; width >>= 1) begin
+      for (int unsigned node = 0; node < width; node++) begin
+        idx[node]   = found[2*node] ? idx[2*node] : idx[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return '{found: found[0], idx: idx[0]};
+  endfunction
+
+  mshr_mask_t above_q;
+  mshr_mask_t sent_before_q;
+  mshr_mask_t retry_req;
+  mshr_mask_t send_set;
+  pick_t pick_above;
+  pick_t pick_any;
+
+  // Retries, and new attempts after a hold lost the line, go ahead of first requests. Their
+  // earlier request has already waited its turn, and an entry sends only a few before it
+  // escalates or is served, so first requests still move.
   always_comb begin
-    send_pick  = '0;
-    send_found = 1'b0;
-    for (int e = NumMshrs - 1; e >= 0; e--) begin
-      if (send_req_i[e]) begin
-        send_pick  = mshr_idx_t'(e);
-        send_found = 1'b1;
+    for (int unsigned e = 0; e < NumMshrs; e++) begin
+      retry_req[e] = send_req_i[e] && ((attempt_i[e] != '0) || sent_before_q[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_before_q <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        sent_before_q[alloc_idx_i] <= alloc_done_o;
+      end
+      if (sent_o) begin
+        sent_before_q[sent_idx_o] <= 1'b1;
+      end
+    end
+  end
+
+  assign send_set   = (retry_req != '0) ? retry_req : send_req_i;
+  assign pick_above = lowest_set(send_set & above_q);
+  assign pick_any   = lowest_set(send_set);
+  assign send_found = pick_any.found;
+  assign send_pick  = pick_above.found ? pick_above.idx : pick_any.idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q <= '0;
+    end else if (arb_send_o) begin
+      for (int unsigned e = 0; e < NumMshrs; e++) begin
+        above_q[e] <= (mshr_idx_t'(e) > send_pick);
       end
     end
   end
@@ -126,12 +188,17 @@ module bhr_mshr_send
     end
   end
 
-  // A clean miss sends ahead of waiting entries. It goes to the ring stop in its allocation cycle
-  // when the request register is empty, and is loaded only if not taken. Any other allocation
-  // waits for the arbiter, to keep the pipeline's full decision off the request register.
-  assign treq_load_ok = (!treq_valid_q || treq_ready_i) && mem_ready_i;
-  assign fast_send_o = alloc_clean_i && treq_load_ok;
-  assign direct = alloc_clean_i && !treq_valid_q && mem_ready_i;
+  // Withdraw the loaded request once its entry has left the send phase. The entry may have
+  // retired and been allocated again, and the old line's request must not leave for it.
+  assign treq_held = treq_valid_q && sending_i[treq_idx_q];
+
+  // A clean miss goes to the ring stop in its allocation cycle when the request register is
+  // empty, and is loaded only if not taken. It takes a register being freed only when no other
+  // entry waits, so it never overtakes one. Any other allocation waits for the arbiter, to keep
+  // the pipeline's full decision off the request register.
+  assign treq_load_ok = (!treq_held || treq_ready_i) && mem_ready_i;
+  assign fast_send_o = alloc_clean_i && mem_ready_i && (!treq_held || (treq_ready_i && !send_found));
+  assign direct = alloc_clean_i && !treq_held && mem_ready_i;
   assign arb_send_o = !fast_send_o && treq_load_ok && send_found;
   assign arb_idx_o = send_pick;
 
@@ -154,21 +221,22 @@ module bhr_mshr_send
         treq_q.requester <= slice_id_i;
         treq_q.attempt <= attempt_i[send_pick];
         treq_q.sector <= sector_i[send_pick];
-      end else if (treq_ready_i) begin
+      end else if (treq_ready_i || !treq_held) begin
         treq_valid_q <= 1'b0;
       end
     end
   end
 
-  assign treq_valid_o = treq_valid_q || direct;
-  assign treq_o = treq_valid_q ? treq_q : alloc_msg;
+  assign treq_valid_o = treq_held || direct;
+  assign treq_o = treq_held ? treq_q : alloc_msg;
 
   assign alloc_done_o = direct && treq_ready_i;
-  assign sent_o = treq_valid_q && treq_ready_i;
+  assign sent_o = treq_held && treq_ready_i;
   assign sent_idx_o = treq_idx_q;
 
   // Checks
-  `BHR_ASSERT_HANDSHAKE(treq_stable, treq_valid_o, treq_ready_i, treq_o, clk_i, rst_ni)
+  `BHR_ASSERT(treq_stable, (treq_held && !treq_ready_i) |=> (treq_valid_q && $stable(treq_q)
+                           && $stable(treq_idx_q)), clk_i, rst_ni)
   `BHR_ASSERT(treq_dest_not_empty, !treq_valid_o || (treq_o.dest != '0), clk_i, rst_ni)
   `BHR_ASSERT(clean_is_allocation, !alloc_clean_i || (alloc_valid_i && !alloc_escalate_i), clk_i,
               rst_ni)

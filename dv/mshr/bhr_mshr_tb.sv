@@ -78,6 +78,7 @@ module bhr_mshr_tb;
   logic pred_hit;
   slice_mask_t pred_dest;
   logic [MshrIdxW:0] busy_count;
+  mshr_events_t events;
   ptable_entry_t [NumSlices-1:0] pt_entries;
 
   bhr_mshr_file dut (
@@ -143,7 +144,8 @@ module bhr_mshr_tb;
       .pred_lkp_line_o     (pred_lkp_line),
       .pred_hit_i          (pred_hit),
       .pred_dest_i         (pred_dest),
-      .busy_count_o        (busy_count)
+      .busy_count_o        (busy_count),
+      .events_o            (events)
   );
 
   // Reference model of the entries, written from the interface rules
@@ -1192,14 +1194,13 @@ module bhr_mshr_tb;
       model[idx].attempt = 0;
       model[idx].drain_cycle = -10;
       model[idx].step = HS_NONE;
-      // A clean miss shows its own request at once, unless the register holds another
+      // A clean miss shows its own request at once, unless the register holds another. It then
+      // waits its turn behind the entries already waiting, which the testbench does not track.
       if (alloc_clean && treq_valid && (treq.line == alloc_line) && (treq.attempt == 0)) begin
         first_due[idx] = cycle;
       end else if (alloc_clean && !treq_valid) begin
         fail("clean miss not sent in its allocation cycle");
         first_due[idx] = -1;
-      end else if (alloc_clean) begin
-        first_due[idx] = (!treq_valid || treq_ready) ? cycle + 1 : -1;
       end else begin
         first_due[idx] = -1;
       end
@@ -1376,6 +1377,183 @@ module bhr_mshr_tb;
   endtask
 
   // Scenarios
+
+  // Send events and the same requests classed by the counter rules, from the ring stop's side
+  int events_first;
+  int events_retry;
+  int events_unicast;
+  int port_first;
+  int port_retry;
+  int port_unicast;
+  line_t port_lines[$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      events_first <= events_first + int'(events.req_first);
+      events_retry <= events_retry + int'(events.req_retry);
+      events_unicast <= events_unicast + int'(events.pred_unicast);
+    end
+  end
+
+  task automatic count_sends();
+    bit seen;
+    if (treq_valid && treq_ready) begin
+      seen = 0;
+      foreach (port_lines[k]) begin
+        seen |= (port_lines[k] == treq.line);
+      end
+      if (treq.attempt == 0 && !seen) begin
+        port_first++;
+        port_lines.push_back(treq.line);
+        if ($countones(treq.dest) < NumSlices - 1) begin
+          port_unicast++;
+        end
+      end else begin
+        port_retry++;
+      end
+    end
+  endtask
+
+  // A request still in the register when its entry retires, and the entry's next owner
+  task automatic test_stale();
+    mshr_idx_t idx;
+    mshr_idx_t again;
+    line_t old_line;
+    line_t new_line;
+    int settled;
+    cfg.timeout = 200;
+    cfg.backoff_mask = '0;
+    for (int round = 0; round < 4; round++) begin
+      $display("mshr: stale, round %0d, request held in the register while its entry retires",
+               round);
+      treq_ready_pct = 0;
+      old_line = random_line();
+      do_alloc(old_line, NEED_READ, 0, 1, idx);
+      run(3);
+      if (!treq_valid || treq.line !== old_line) begin
+        fail("first request is not waiting at the ring stop");
+      end
+      give_state(idx, 1, 1);
+      wait_retired(idx, 100);
+
+      // Allocate the same entry to a predicted line once it is free again
+      $display("mshr: stale, entry %0d allocated again with a prediction", idx);
+      run(5);
+      do begin
+        new_line = random_line();
+      end while (home_slice(new_line) == Self);
+      // Predict a holder that keeps the set smaller than a broadcast, which in a three-slice build
+      // only the home itself does
+      act_pred = 1;
+      act_pred_holder = home_slice(new_line);
+      for (int step_count = 1; step_count < NumSlices && NumSlices > 3; step_count++) begin
+        act_pred_holder = slice_id_t'((int'(home_slice(new_line)) + step_count + round) % NumSlices);
+        if (act_pred_holder != Self && act_pred_holder != home_slice(new_line)) begin
+          break;
+        end
+      end
+      do_alloc(new_line, NEED_READ, 0, 1, again);
+      if (again != idx) begin
+        fail($sformatf("allocation took entry %0d, expected %0d", again, idx));
+      end
+      events_first = 0;
+      events_retry = 0;
+      events_unicast = 0;
+      port_first = 0;
+      port_retry = 0;
+      port_unicast = 0;
+      port_lines.delete();
+      treq_ready_pct = 100;
+      settled = cycle;
+      while (cycle - settled < 40) begin
+        step();
+        count_sends();
+      end
+
+      // Count every request the ring stop took by the rules of the performance counters
+      $display("mshr: stale, %0d first, %0d retries, %0d predicted taken; events %0d, %0d, %0d",
+               port_first, port_retry, port_unicast, events_first, events_retry, events_unicast);
+      if (port_first != 1 || port_unicast != 1 || port_lines[0] !== new_line) begin
+        fail("the new line's predicted first request did not leave alone");
+      end
+      if (events_first != port_first || events_retry != port_retry
+          || events_unicast != port_unicast) begin
+        fail("send events do not match the requests taken");
+      end
+      give_state(idx, 1, 1);
+      wait_retired(idx, 100);
+      run(5);
+    end
+  endtask
+
+  // Every entry waits to send while a slow ring stop takes one request at a time, and each sent
+  // entry retires and is allocated again to a new line. Each entry must be sent before any other
+  // is sent twice, and a clean miss must not overtake entries already waiting.
+  task automatic test_fair(int cycles);
+    int sends;
+    int waits_from[NumMshrs];
+    int worst;
+    int idx;
+    mshr_idx_t ready_queue[$];
+    int allocated;
+    cfg.timeout = '1;
+    cfg.backoff_mask = '0;
+    treq_ready_pct = 25;
+    sends = 0;
+    worst = 0;
+    allocated = 0;
+    $display("mshr: fair, %0d cycles with the ring stop taking a request in every four cycles",
+             cycles);
+    for (int start = cycle; cycle - start < cycles;) begin
+      // Offer a new line whenever the last one was taken, every third a clean miss
+      if (!keep_alloc || alloc_taken) begin
+        alloc_taken = 0;
+        act_alloc = 1;
+        act_alloc_line = random_line();
+        act_alloc_set = set_index(act_alloc_line);
+        act_alloc_way = way_t'($urandom_range(0, Ways - 1));
+        act_alloc_need = NEED_READ;
+        act_alloc_escalate = 0;
+        act_alloc_target = 1;
+        act_alloc_tgt = random_target();
+        act_alloc_clean = (allocated % 3 == 2);
+        keep_alloc = 1;
+      end
+      if (ready_queue.size() > 0 && !act_state) begin
+        give_state(ready_queue.pop_front(), 1, 1);
+      end
+      step();
+      if (alloc_taken) begin
+        waits_from[alloc_taken_idx] = sends;
+        allocated++;
+      end
+
+      // Count the requests sent for others while an entry waits for its first
+      if (treq_valid && treq_ready) begin
+        idx = find_line(treq.line);
+        if (idx >= 0 && treq.attempt == 0 && !model[idx].satisfied) begin
+          if (sends - waits_from[idx] > worst) begin
+            worst = sends - waits_from[idx];
+          end
+          if (sends - waits_from[idx] > NumMshrs - 1) begin
+            fail($sformatf("entry %0d sent after %0d requests of others", idx,
+                           sends - waits_from[idx]));
+          end
+          ready_queue.push_back(mshr_idx_t'(idx));
+        end
+        sends++;
+      end
+    end
+    keep_alloc = 0;
+    act_alloc = 0;
+    $display("mshr: fair, %0d allocations, %0d requests, at most %0d sent ahead of an entry",
+             allocated, sends, worst);
+    if (allocated < 4 * NumMshrs) begin
+      fail($sformatf("only %0d allocations", allocated));
+    end
+    treq_ready_pct = 100;
+    settle(4000);
+  endtask
 
   // Exact timer, backoff, retry and escalation timing for one entry at a time
   task automatic test_timing();
@@ -1649,7 +1827,8 @@ module bhr_mshr_tb;
     do_alloc(line, NEED_WRITE, 0, 0, idx);
     give_state(idx, Tokens, 1);
     when = cycle;
-    while (dut.u_hold.state_q != 2 && cycle < when + 50) begin
+    // An entry with no target goes from the pick straight to its parked requests
+    while (dut.u_hold.state_q != 2 && dut.u_hold.state_q != 3 && cycle < when + 50) begin
       step();
     end
     act_tgt = 1;
@@ -2141,6 +2320,8 @@ module bhr_mshr_tb;
       "hold": test_hold();
       "cam": test_cam();
       "yield": test_yield();
+      "stale": test_stale();
+      "fair": test_fair(6000);
       default: test_random(60000);
     endcase
     run(20);

@@ -9,6 +9,7 @@ module bhr_mshr_events
     // Allocation, and a clean miss's request taken in its allocation cycle
     input mshr_mask_t alloc_i,
     input logic       alloc_sent_i,
+    input logic       alloc_escalate_i,
 
     // Requests taken from the request register
     input logic      sent_i,
@@ -56,7 +57,8 @@ module bhr_mshr_events
     end else begin
       for (int unsigned e = 0; e < NumMshrs; e++) begin
         if (alloc_i[e]) begin
-          sent_q[e] <= alloc_sent_i;
+          // A persistent request in place of the first attempt makes every later one a retry
+          sent_q[e] <= alloc_sent_i || alloc_escalate_i;
           predicted_q[e] <= alloc_sent_i && treq_unicast;
         end else if (sent_i && (sent_idx_i == mshr_idx_t'(e))) begin
           sent_q[e] <= 1'b1;

@@ -667,15 +667,16 @@ module bhr_mshr_file
 
   // Performance events
   bhr_mshr_events u_events (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alloc_i     (alloc_this),
-      .alloc_sent_i(alloc_done),
-      .sent_i      (sent),
-      .sent_idx_i  (sent_idx),
-      .treq_i      (treq_o),
-      .met_i       (met),
-      .events_o    (events_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (alloc_this),
+      .alloc_sent_i    (alloc_done),
+      .alloc_escalate_i(alloc_escalate_i),
+      .sent_i          (sent),
+      .sent_idx_i      (sent_idx),
+      .treq_i          (treq_o),
+      .met_i           (met),
+      .events_o        (events_o)
   );
 
   // Interface checks

@@ -1816,8 +1816,14 @@ module bhr_mshr_tb;
     end
     give_state(idx, 0, 0);
     serve_pct = 100;
+    events_first = 0;
+    events_retry = 0;
     wait_request(line, 0, 100, when);
     run(4);
+    if (events_first != 0 || events_retry != 1) begin
+      fail($sformatf("new attempt after a persistent start counted as %0d first attempts and %0d retries",
+                     events_first, events_retry));
+    end
     give_state(idx, 1, 1);
     wait_retired(idx, 300);
 

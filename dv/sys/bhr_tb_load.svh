@@ -552,17 +552,20 @@
                           s, broadcast_first[s][0], broadcast_first[s][1], broadcast_retry[s][0],
                           broadcast_retry[s][1]));
       end
-      if (counter[s][CntReqFirst] != first) begin
-        tb_fail($sformatf("slice %0d: REQ_FIRST is %0d, %0d first attempts left on the rings", s,
+      // A new transient phase after a hold also starts at attempt 0 but counts as a retry, so the
+      // rings bound REQ_FIRST from above and fix the sum
+      if (counter[s][CntReqFirst] > first) begin
+        tb_fail($sformatf("slice %0d: REQ_FIRST is %0d, only %0d attempt-0 requests left on the rings", s,
                           counter[s][CntReqFirst], first));
+      end
+      if (counter[s][CntReqFirst] + counter[s][CntReqRetry] != first + longint'(broadcast_retry[s][0])) begin
+        tb_fail($sformatf("slice %0d: REQ_FIRST + REQ_RETRY is %0d, %0d transient requests left on the rings",
+                          s, counter[s][CntReqFirst] + counter[s][CntReqRetry],
+                          first + longint'(broadcast_retry[s][0])));
       end
       if (counter[s][CntPredUnicast] != longint'(predicted_first[s])) begin
         tb_fail($sformatf("slice %0d: PRED_UNICAST is %0d, %0d first attempts went to a predicted set",
                           s, counter[s][CntPredUnicast], predicted_first[s]));
-      end
-      if (counter[s][CntReqRetry] != longint'(broadcast_retry[s][0])) begin
-        tb_fail($sformatf("slice %0d: REQ_RETRY is %0d, %0d later attempts left on the rings", s,
-                          counter[s][CntReqRetry], broadcast_retry[s][0]));
       end
       total_predicted += longint'(predicted_first[s]);
       total_retry += longint'(broadcast_retry[s][0]);

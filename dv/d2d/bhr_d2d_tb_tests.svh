@@ -478,6 +478,31 @@
     recover();
   endtask
 
+  // A retry limit near the top of its range, with every flit lost after one pair is sent. The
+  // link goes down at go-back limit + 1 with ERR_LOG saturated at 255.
+  task automatic test_retry_limit_high(int unsigned limit);
+    int unsigned retries;
+    bring_up();
+    drain = 1'b1;
+    cycles(4 * RingDelay);
+    configure(SideA, limit, 2);
+    configure(SideB, 255, 64);
+    corrupt_all[SideA] = 1'b1;
+    corrupt_all[SideB] = 1'b1;
+    cycles(8);
+    inject_pair[SideA] = 1'b1;
+    $display("%0d: every flit lost, one pair sent by side 0 with a retry limit of %0d", now, limit);
+    wait_down(SideA, 8 * (limit + 1) + 200);
+    corrupt_all[SideA] = 1'b0;
+    corrupt_all[SideB] = 1'b0;
+    retries = (limit + 1 > 255) ? 255 : limit + 1;
+    check_down(SideA, DOWN_RETRY_LIMIT, retries);
+    expect_read(SideA, RegCntReplays, limit, "CNT_REPLAYS at the retry limit");
+    expect_equal(replays_seen[SideA], limit, "side 0 go-backs seen at the retry limit");
+    expect_equal(link_up[SideB], 1, "side 1 up with nothing of its own to resend");
+    recover();
+  endtask
+
   // A good INIT arriving at a side that is up: reset one side alone in mid-traffic
   task automatic test_peer_restart(int unsigned restarted);
     int unsigned peer;
@@ -886,6 +911,8 @@
       "unack_limit": test_unack_limit();
       "timer_hold": test_timer_hold();
       "retry_limit": test_retry_limit();
+      "retry_limit_254": test_retry_limit_high(254);
+      "retry_limit_255": test_retry_limit_high(255);
       "restart_a": test_peer_restart(SideA);
       "restart_b": test_peer_restart(SideB);
       "linkup_a_first": test_linkup_order(SideA);

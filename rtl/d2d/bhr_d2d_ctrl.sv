@@ -55,11 +55,11 @@ module bhr_d2d_ctrl
   assign going_up = !up_q && !down_q && (init_ack_sent_q || init_ack_sent_i)
                     && (ack_seen_q || good_init_ack_i || good_link_i);
 
-  // Retries since the acknowledgement last moved. The acknowledgement is applied first, so a
-  // go-back in the same cycle counts as the first retry.
+  // Retries since the acknowledgement last moved, with a go-back in the same cycle as retry 1.
+  // Test the count before the step, because the saturated step never exceeds a limit of 255.
   assign retry_base = ack_moved_i ? '0 : retry_q;
   assign retry_next = (retry_base == '1) ? retry_base : retry_base + 1'b1;
-  assign retry_over = up_q && goback_request_i && (retry_next > retry_limit_i);
+  assign retry_over = up_q && goback_request_i && (retry_base >= retry_limit_i);
 
   // Pick a cause for going down, in the order the error log ranks them
   always_comb begin

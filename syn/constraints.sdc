@@ -22,6 +22,10 @@ set output_min 0
 set ring_input_max [expr {0.20 * $clock_period}]
 set ring_output_max [expr {0.80 * $clock_period}]
 
+# A ring input is driven by the ring output of another slice or of a link, which may change at
+# the clock edge (minimum output delay 0), so its minimum input delay is 0 as well.
+set ring_input_min 0
+
 # Sort the ports
 set ring_inputs [get_ports {ring_cw_*_i ring_ccw_*_i}]
 set ring_outputs [get_ports {ring_cw_*_o ring_ccw_*_o}]
@@ -32,7 +36,7 @@ set other_outputs [get_ports {xbar_*_o axi_*_o apb_*_o irq_o}]
 set_input_delay -max $input_max -clock port_clock $other_inputs
 set_input_delay -min $input_min -clock port_clock $other_inputs
 set_input_delay -max $ring_input_max -clock port_clock $ring_inputs
-set_input_delay -min $input_min -clock port_clock $ring_inputs
+set_input_delay -min $ring_input_min -clock port_clock $ring_inputs
 set_output_delay -max $output_max -clock port_clock $other_outputs
 set_output_delay -min $output_min -clock port_clock $other_outputs
 set_output_delay -max $ring_output_max -clock port_clock $ring_outputs

@@ -41,7 +41,3 @@ set_output_delay -max $output_max -clock port_clock $other_outputs
 set_output_delay -min $output_min -clock port_clock $other_outputs
 set_output_delay -max $ring_output_max -clock port_clock $ring_outputs
 set_output_delay -min $output_min -clock port_clock $ring_outputs
-
-# The slice number is tied off where the slice is placed and never changes while the clock
-# runs, so its paths are not timed.
-set_false_path -from [get_ports slice_id_i]

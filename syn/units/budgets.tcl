@@ -30,6 +30,12 @@ set units {
 # The clock and reset ports take the shared unit constraints
 set own_ports {clk_i rst_ni}
 
+# Ring inputs keep their own minimum delay
+set ring_input_names {}
+foreach ring_port $ring_inputs {
+  lappend ring_input_names [get_full_name $ring_port]
+}
+
 proc worst {pin kind} {
   set value ""
   foreach property [list ${kind}_rise ${kind}_fall] {
@@ -109,7 +115,13 @@ foreach {module instance} $units {
         }
       }
       if {$direction eq "input"} {
-        lappend inputs $port [expr {$arrival eq "" ? $input_max : $arrival}] $input_min slice
+        set top_name [get_full_name $top]
+        set top_min $input_min
+        if {[lsearch -exact $ring_input_names $top_name] >= 0
+            || [lsearch -exact $ring_input_names [regsub {\[[0-9]+\]$} $top_name {}]] >= 0} {
+          set top_min $ring_input_min
+        }
+        lappend inputs $port [expr {$arrival eq "" ? $input_max : $arrival}] $top_min slice
       } else {
         set slack [get_property $top slack_max]
         if {$arrival eq "" || ![string is double -strict $slack] || abs($slack) > 1e9} {

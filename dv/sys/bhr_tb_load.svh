@@ -14,11 +14,15 @@
   localparam int unsigned BusyFloor = NumMshrs - TargetsPerMshr;
   localparam int unsigned BusyMeanFloor = NumMshrs - 4;
 
-  // The crossbar offers a hot line to a slice only while fewer than 4 of its requests are open
-  // there. Once a store parks, every later request of the line parks too, and a line whose 4
-  // parking slots are taken holds the port, which would stall the misses queued behind it and
-  // let the MSHRs drain.
-  localparam int unsigned HotLineCap = HoldParkedMax;
+  // The crossbar keeps at most 3 requests of one hot line open at a slice. Once a store parks,
+  // every later request of the line parks too, and the port closes to every request while a
+  // line has its 4 parking slots taken, which would stall the misses queued behind it and let
+  // the MSHRs drain.
+  localparam int unsigned HotLineCap = HoldParkedMax - 1;
+
+  // Without the cap the port closes while a hot line fills its parking slots, so the busy rule
+  // is not checked and only latency is measured
+  bit          hot_capped = 1'b1;
 
   line_t       busy_hot[$];
   int          busy_hot_of[NumSlices][$];
@@ -71,7 +75,7 @@
       for (int k = 0; k < busy_hot_of[s].size() && hot < 0; k++) begin
         int candidate;
         candidate = busy_hot_of[s][(pick + k) % busy_hot_of[s].size()];
-        if (hot_open(s, candidate) < HotLineCap) hot = candidate;
+        if (!hot_capped || hot_open(s, candidate) < HotLineCap) hot = candidate;
       end
       if (hot < 0) busy_capped++;
     end
@@ -151,6 +155,19 @@
                outstanding[5], outstanding[6], outstanding[7]);
     end
   endtask
+
+  // Print each slice's busy figures without judging them
+  function automatic void report_busy_window();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (busy_samples[s] == 0) begin
+        $display("NOTE slice %0d: all %0d MSHRs were never busy at once", s, NumMshrs);
+      end else begin
+        $display("NOTE slice %0d: busy MSHRs from cycle %0d, %0d samples, lowest %0d, mean %0.1f",
+                 s, busy_window_from[s], busy_samples[s], busy_min[s],
+                 real'(busy_sum[s]) / real'(busy_samples[s]));
+      end
+    end
+  endfunction
 
   // Fail unless every slice kept its MSHRs busy over its window
   function automatic void expect_busy_window();
@@ -242,7 +259,8 @@
     measure({name, "_worst_cold"}, worst_cold, HammerLimit);
     measure({name, "_worst_hot"}, worst_hot, HammerLimit);
     measure({name, "_over_2000"}, longint'(over), 0);
-    expect_busy_window();
+    if (hot_capped) expect_busy_window();
+    else report_busy_window();
     expect_checks(busy_cold.size());
   endtask
 
@@ -588,6 +606,10 @@
     case (name)
       "hammer_busy": hammer_busy(4, "hammer_busy");
       "hammer_busy_one_line": hammer_busy(1, "hammer_busy_one_line");
+      "hammer_uncapped": begin
+        hot_capped = 1'b0;
+        hammer_busy(4, "hammer_uncapped");
+      end
       "hammer_busy_backpressure": begin
         rsp_stall = 50;
         hbm_ar_stall = 20;

@@ -28,14 +28,17 @@ System testbench
      - One request queue per slice port and any number of request streams per chiplet. A line goes
        to ``cache_slice(c, line)``. A release, and also an acquire, goes to both slices of the
        chiplet and completes when both have answered. Ids are drawn from a free pool per port.
-       Response backpressure is random, with the percentage set by ``+rsp_stall=N``.
+       Response backpressure is random, with the percentage set by ``+rsp_stall=N``. A test can
+       also hold one port's response ready low, and can hold a port's next request back while it
+       has a set number of requests open.
    * - HBM models
      - One AXI4 slave per chiplet with one port per slice. Both ports share one memory image and
        are served in a fixed order within a cycle, and a transaction keeps its port and id.
        Reads and writes are performed in the order they complete at the controller: a read when
-       its address is accepted, a write when its last data beat arrives. Responses follow 150 cycles later, with many transactions in
+       its address is accepted, a write when its last data beat arrives. Responses follow 150
+       cycles later, or after a read latency that the test sets, with many transactions in
        flight. AR, AW and W ready and B valid are held low at random (``+axi_stall=N``), and
-       chosen reads or writes return SLVERR. The controller implements the memory contract of the
+       chosen reads or writes return SLVERR (or DECERR for reads, where a test asks for it). The controller implements the memory contract of the
        interface specification: metadata starts at all T tokens with the owner, a read takes the
        tokens, a failed read leaves them, and a write adds them even when it fails. A failed write leaves
        the data unchanged, and its line is then left out of the model's checks.
@@ -208,6 +211,12 @@ Tests
        slice is held by stalled crossbar responses, so the hold cannot answer it. The store
        must complete with ``error``, and neither a later load nor memory (after the line is
        evicted) may hold its bytes.
+   * - ``sys_axi_errors_wcb_parked_small``
+     - At 64 KiB, drains whose reads are held take every way of a set, two loads of that set
+       wait for a way, four device stores fill the buffer entry of a line of the set and two
+       more park on it, and every response slot is held by stalled hits. The line's read then
+       fails. All six stores must complete with ``error``, the parked ones only after the
+       response path opens, and later loads must return none of their bytes.
    * - ``sys_malformed``
      - Unknown ops, scope 3, misaligned atomics, and an atomic with ``CTRL.atomics`` clear, each
        answered with an error and no effect on the line.
@@ -221,12 +230,29 @@ Tests
    * - ``sys_registers``
      - Reset values, read-write fields, unmapped offsets and the interrupt on every slice.
    * - ``sys_hammer``
-     - All eight slices hammer four lines (two per home parity) with loads and stores while
-       batches of misses keep every MSHR busy (see "Corner cases" below).
+     - Four streams per chiplet alternate loads and stores at random scopes to four hot lines
+       (two per home parity), each stream waiting for every answer. Meanwhile every slice is
+       given batches of 80 background load misses, and the next batch is issued only after the
+       whole batch has been answered, so the MSHRs fill at the start of each batch and drain
+       toward its end (see "Corner cases" below).
    * - ``sys_hot_line``
      - Alternating loads and stores on one hot line from every chiplet.
    * - ``sys_hammer_backpressure``
      - The hammer with 50% response backpressure and AXI backpressure.
+   * - ``sys_hammer_busy``
+     - For 5,000 cycles every port is offered a request in every cycle while it has fewer than
+       72 open. About two thirds are chiplet loads of lines never used before whose cache slice
+       is that slice, and the rest are loads at chiplet or device scope, chiplet stores and
+       device stores of the two of four hot lines that the slice caches. The busy-MSHR rule
+       and the 2,000-cycle limit apply throughout (see "Corner cases" below).
+   * - ``sys_hammer_busy_one_line``
+     - The same with one hot line, so only the odd slices carry hot-line requests.
+   * - ``sys_hammer_busy_backpressure``
+     - ``sys_hammer_busy`` with 50% response backpressure and 20% on the AR, AW, W and B
+       channels.
+   * - ``sys_hammer_uncapped``
+     - ``sys_hammer_busy`` without the cap on open hot-line requests, so the hot lines get a
+       third of the traffic. Only latency is checked.
    * - ``sys_dr1`` to ``sys_dr6``
      - Directed cases of the design review findings, below.
    * - ``sys_release_parked``
@@ -251,6 +277,13 @@ Tests
    * - ``sys_counters``, ``sys_counters_no_atomics``, ``_no_predictor``, ``_no_options``
      - The performance counters against the traffic the testbench issued, on the default build
        and on each build without an option (see "Performance counters" below).
+   * - ``sys_counters_read_error``
+     - The load counters when the loads of a line are answered with a read error behind full
+       MSHRs and a full buffer (see "Performance counters" below).
+   * - ``sys_counters_first_attempt``, ``_s2`` to ``_s4``
+     - ``REQ_FIRST``, ``REQ_RETRY`` and ``PRED_UNICAST`` against the transient requests seen
+       leaving every slice, under random traffic with crowded sets, short timeouts and the
+       predictor on (see "Performance counters" below).
    * - ``sys_park_retire``
      - A load miss on a line shared by two other chiplets, with a store and a load parked behind
        it, so that the read need is met with one token before the store is served.
@@ -259,6 +292,37 @@ Tests
    * - ``sys_two_persistent_backpressure``
      - ``sys_two_persistent`` with 60% response backpressure, so that holds end with targets
        left while other persistent requests wait.
+   * - ``sys_order_atomic_store``
+     - One chiplet issues nine loads of a missing line and then an atomic add of bytes 16 to 23,
+       with a 200-cycle memory read. The slice's responses are held from about cycle 100 to
+       cycle 600 after the first load, and a device store to bytes 16 to 23 and a load are accepted at cycles 201
+       and 202. The line must arrive while responses are held, and the atomic must return
+       memory's old value. A later load must read the store's bytes, so the store was
+       performed after the atomic.
+   * - ``sys_order_atomic_contended``
+     - For 25 rounds every chiplet issues up to four loads, an atomic add to bytes 16 to 23, a
+       store over those bytes at chiplet or device scope and a load of one line, with an 8-cycle
+       timeout. The model must check every atomic's old value, nothing may get ``error``, and a
+       persistent request must be seen.
+   * - ``sys_port_line_limit``
+     - With a 300-cycle memory read, one chiplet offers two loads, a chiplet store and 15 more
+       loads of one missing line, one a cycle. Before the read returns, the port must take
+       exactly the 2 joined loads and 4 parked requests and then hold ready low until the line
+       arrives. Every request must then complete without error.
+   * - ``sys_port_line_limit_error``
+     - The same with every third request from the sixth a chiplet store, and a read that
+       fails. Every request taken before the read failed must get ``error``.
+   * - ``sys_side_acquire``
+     - Two loads and a chiplet store, repeated to 11 requests of one missing line, then a device
+       acquire from the same chiplet. The acquire must be taken while a request of the line is
+       open and be answered within 4 cycles at both slices.
+   * - ``sys_side_release``
+     - The same with a chiplet release and then a workgroup release.
+   * - ``sys_side_random``
+     - Twelve streams per chiplet of 100 random loads, stores, atomics (10%), releases and
+       acquires each on 12 lines, with no backpressure. Every acquire and every workgroup or chiplet release
+       must be answered within 4 cycles at both slices, and at least 50 answers must be
+       measured.
    * - ``sys_ce1`` to ``sys_ce4``
      - The counterexamples of the protocol models, below.
 
@@ -303,8 +367,9 @@ Design review cases
      - ``sys_evict_race``
      - Evictions meeting persistent requests.
    * - DR-10, DR-11
-     - ``sys_hammer``, ``sys_hot_line``
-     - Measured worst latency with every MSHR busy.
+     - ``sys_hammer``, ``sys_hot_line``, ``sys_hammer_busy*``
+     - Measured worst latency with every MSHR busy, throughout the run in
+       ``sys_hammer_busy*``.
    * - DR-12
      - ``sys_measure_remote_s1`` to ``_s4``, ``sys_measure_mispredict``
      - Measured remote reads, and a read after a wrong prediction.
@@ -408,12 +473,30 @@ fail when any of their requests takes more than 2,000 cycles.
      - The owner token reaches a slice that has an atomic open on the line, from a cache on
        another chiplet.
 
-The hammer target holds only with every MSHR busy, so ``sys_hammer``, ``sys_hot_line`` and
+The hammer target holds only with every MSHR busy. ``sys_hammer``, ``sys_hot_line`` and
 ``sys_hammer_backpressure`` read the busy-MSHR field of ``STATUS`` on every slice throughout the
 run and fail unless each slice showed all 64 MSHRs busy at least once. At the end they also
-require ``CNT_MSHR_PEAK`` to read 64 on every slice. Each batch of background
-misses queues 80 loads at every slice for this. The 2,000-cycle limit applies to every request of
-these tests, background misses included.
+require ``CNT_MSHR_PEAK`` to read 64 on every slice. Each batch of background misses queues 80
+loads at every slice, and the next batch is issued only when the whole batch has been answered,
+so these tests do not keep the MSHRs busy between batches. The 2,000-cycle limit applies to every
+request of these tests, background misses included.
+
+``sys_hammer_busy``, ``sys_hammer_busy_one_line`` and ``sys_hammer_busy_backpressure`` keep every
+MSHR busy for the whole measurement. Each port is offered a request in every cycle while it has
+fewer than 72 requests open, for 5,000 cycles, and the test then waits for every answer. The
+crossbar keeps at most 3 requests of one hot line open at a slice, and a hot-line pick that
+finds its lines at the cap becomes a cold load. The cap is needed because the port closes to
+every request while one line holds its 4 parking slots, so an uncapped hot line would stall the
+misses queued behind it and let the MSHRs drain. These tests read ``STATUS`` on every slice while
+the traffic is offered and print the busy rule before they judge it:
+
+* every slice must show all 64 MSHRs busy within 1,000 cycles of the first offer, and
+* from then until the offers end, no sample may read fewer than 56 busy MSHRs, and their mean
+  may not fall below 60.
+
+Every request, cold or hot, must complete within 2,000 cycles. ``sys_hammer_uncapped`` offers
+the hot lines a third of the traffic with no cap. It prints each slice's busy figures without
+judging them and checks latency only.
 
 Performance counters
 ~~~~~~~~~~~~~~~~~~~~
@@ -502,6 +585,38 @@ the last clear:
 The test does not reach saturation, which needs 2\ :sup:`32` events, and it does not check the
 two cycles after a write of ``CNT_CTRL``, where the specification leaves the count open.
 
+Two more tests check counter rules in traffic that ``sys_counters`` does not make:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 40 36
+
+   * - Test
+     - Traffic
+     - Exact values
+   * - ``sys_counters_read_error``
+     - Every read of one line of slice 2 returns DECERR. The slice first takes 16 chiplet stores
+       and 54 loads of other lines, and ``STATUS`` must show 64 busy MSHRs and 16 buffer
+       entries. Then 12 requests of the failing line follow (two loads and a chiplet store,
+       repeated), and every load of the line must be answered with ``error``.
+     - After device releases and an idle period, ``READ_HIT`` + ``READ_MISS`` + ``LOAD_JOIN``
+       equals the loads accepted on every slice, and slice 2's port saw every load issued to it.
+   * - ``sys_counters_first_attempt``, ``_s2`` to ``_s4``
+     - Six streams per chiplet of 150 random requests each, with 10% atomics, on 24 lines in
+       one set of each home parity and three lines of every home. The timeout is 8 cycles, the
+       backoff mask 3, and the predictor must be built. The testbench sorts every GETS and GETX
+       flit leaving its requester into broadcasts (every stop on that ring's side) and
+       predicted first attempts (a flit that names the home, or any flit when the requester is
+       the home). A flit that names a stop off its ring's side, or a retry that is not a
+       broadcast, fails the test.
+     - On every slice, broadcasts are equal on the two rings. ``REQ_FIRST`` is at most the
+       first attempts seen, and ``REQ_FIRST`` + ``REQ_RETRY`` equals the first attempts and
+       retries seen. ``PRED_UNICAST`` equals the predicted first attempts seen. The run must
+       hold at least one predicted first attempt and one retry.
+
+``REQ_FIRST`` is only bounded by the first attempts seen, because a later transient phase of an
+MSHR can also leave with attempt 0 but is counted as a retry.
+
 Measured targets
 ~~~~~~~~~~~~~~~~
 
@@ -550,6 +665,18 @@ response, with the response ready held high unless the test says otherwise.
      - ``sys_measure_release``
      - 4
      - Device and chiplet releases with an empty buffer
+   * - ``acquire_behind_miss_latency``
+     - ``sys_side_acquire``
+     - 4
+     - Device acquire behind 11 open requests of one missing line, at both slices
+   * - ``release_behind_miss_latency``
+     - ``sys_side_release``
+     - 4
+     - Chiplet and workgroup releases in the same place
+   * - ``side_path_random_latency``
+     - ``sys_side_random``
+     - 4
+     - Every acquire and workgroup or chiplet release of random traffic, at both slices
    * - ``hammer_worst_latency``
      - ``sys_hammer``
      - 2,000
@@ -562,6 +689,27 @@ response, with the response ready held high unless the test says otherwise.
      - ``sys_hammer_backpressure``
      - 2,000
      - The hammer under backpressure
+   * - ``hammer_busy_worst_cold``, ``hammer_busy_worst_hot``
+     - ``sys_hammer_busy``
+     - 2,000
+     - Every cold load, and every hot-line request, of the hammer with every MSHR busy
+   * - ``hammer_busy_one_line_worst_cold``, ``hammer_busy_one_line_worst_hot``
+     - ``sys_hammer_busy_one_line``
+     - 2,000
+     - The same with one hot line
+   * - ``hammer_busy_backpressure_worst_cold``, ``hammer_busy_backpressure_worst_hot``
+     - ``sys_hammer_busy_backpressure``
+     - 2,000
+     - The same under backpressure
+   * - ``hammer_uncapped_worst_cold``, ``hammer_uncapped_worst_hot``
+     - ``sys_hammer_uncapped``
+     - 2,000
+     - The same with no cap on open hot-line requests
+   * - ``hammer_busy_over_2000``, ``hammer_busy_one_line_over_2000``,
+       ``hammer_busy_backpressure_over_2000``, ``hammer_uncapped_over_2000``
+     - ``sys_hammer_busy``, ``_one_line``, ``_backpressure``, ``sys_hammer_uncapped``
+     - 0
+     - Requests of the run, cold or hot, that took more than 2,000 cycles
    * - ``parked_store_worst_latency``
      - ``sys_dr5``
      - 2,000
@@ -1147,9 +1295,7 @@ rings, every AXI ``valid`` and ``ready`` output, ``axi_wlast_o``, ``apb_pready_o
 ``apb_pslverr_o`` and ``irq_o``.
 
 The netlist that went into the layout was run with ``make gate`` and then with
-``make gate-sys Eight copies passed
-       ``sys_smoke`` (4,218 cycles, 96 model checks), and ``make gate-fault`` caught its planted
-       reset fault._TEST="+test=random +ops=40 +watchdog=150000"``, which are the
+``make gate-sys GATE_SYS_TEST="+test=random +ops=40 +watchdog=150000"``, which are the
 arguments of ``sys_random_s1``. ``make gate-fault`` was run on the same netlist.
 
 .. list-table::
@@ -1285,9 +1431,6 @@ weaknesses that no failing test shows are listed under "Known issues" in the REA
 
    * - Test
      - Reason
-   * - ``mshr_random_formal_s60``
-     - At the two-MSHR formal size the run ends with 1,043 allocations against 1,042
-       retirements. The cause has not been found.
    * - ``sys_link_side_reset``
      - A reset of one side of a link stops the pair heads on that die's other ring, so the other
        link of the die fails its framing assertions before the device reset that must follow.

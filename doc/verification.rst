@@ -8,7 +8,7 @@ DPI. The testbench uses only the ports and the package, so it reads no RTL state
 expected value comes from the model or from the test's own arithmetic.
 
 The system testbench lives in ``dv/sys`` and the model in ``dv/model``. Unit testbenches of the
-harder units sit beside them in ``dv`` and are not described here.
+harder units sit beside them in ``dv`` (see Unit testbenches).
 
 System testbench
 ----------------
@@ -817,6 +817,295 @@ build requires retries, persistent activations, memory writes, model-checked ato
 runs also require a device reset, and the backpressure run requires response and read address
 backpressure. The builds without atomics require ``xbar_atomic_error`` in place of
 ``xbar_atomic``.
+
+Unit testbenches
+----------------
+
+The units that are hardest to reach from the ports have testbenches of their own in ``dv``.
+Each drives one unit, stands in for its neighbours with models, and prints ``TEST PASSED`` only
+when every check held. Each folder has a
+``tests.list`` in the format of the system list, and ``make test`` runs every list.
+
+Front end
+~~~~~~~~~
+
+``bhr_fe_tb`` drives the front end (``bhr_frontend`` with its parking and release units) from a
+crossbar driver and stands in for P0 to P4 with a pipeline model, which serves, joins or parks
+each request against four model MSHRs and a four-entry buffer. In every test it checks each
+response against its request (id, op, data and error) and checks these rules:
+
+* A malformed request is answered on the side path with zero data and never reaches the
+  pipeline.
+* The port takes nothing in reset or before memory-ready, and takes a request in the first cycle
+  memory-ready is seen.
+* A replay is a woken parked request, and it never overtakes an older parked request of its
+  line. At most 4 requests of a line are parked.
+* The port takes no request of a line whose parked requests, together with its accepted requests
+  that have not passed P2, already number 4.
+* A device release is answered only after every store accepted before it is visible, and with
+  ``error`` when one of those stores was lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``fe_side``
+     - An acquire, releases at every scope, an unknown op, scope 3 and misaligned atomics, each
+       answered within 4 cycles. Then chiplet stores through an idle pipeline, each answered in
+       exactly 6 cycles, and an atomic while atomics are disabled, answered as malformed.
+   * - ``fe_random``
+     - 3,000 random requests of every kind on six lines with response and pipeline
+       backpressure, and a reset in mid-traffic with a request offered in the first cycle after
+       it.
+   * - ``fe_park``
+     - 1,500 requests, mostly stores, on two lines, with longer MSHR lives and a slow drain. Hold
+       rounds, hold replays, wakes by retirement, the line limit and replays for each of the
+       three park causes must all be seen.
+   * - ``fe_park_order``
+     - The same, with 30% of the requests of a hold round staying in the hold, as one without a
+       response slot would. A replay must see only older requests of its line in the parked-line
+       lookup, and at least one replay must meet such a request.
+   * - ``fe_release``
+     - Stores, loads and releases with frequent discards of buffer entries and 50% response
+       backpressure. Releases that wait for a store and for a parked store, and a release
+       answered with ``error`` for a lost store, must all be seen.
+   * - ``fe_side_blocked``
+     - The pipeline takes nothing, four loads fill the queue and a store waits in the input
+       register. An acquire, chiplet and workgroup releases and an unknown op must each be
+       answered within 4 cycles. A device release must wait for the store, and the same side
+       requests behind it must still be answered within 4 cycles. A device release with no store
+       to wait for, and an acquire, behind five stalled loads must also be answered within 4.
+   * - ``fe_side_random``
+     - 3,000 random requests with more releases and malformed requests, the pipeline ready in
+       40% of cycles and no response backpressure. Every side answer must come within 4 cycles,
+       with at least 200 side answers and one release that waited.
+   * - ``fe_line_limit``
+     - Two loads, a store and then loads of one line, which misses for 400 cycles. The port
+       must take exactly the 2 joined loads and 4 requests behind them and then hold ready low,
+       and it must take the rest once the line is served.
+   * - ``fe_regs``, ``fe_regs_small``
+     - The register block (``bhr_regs_tb``): reset values, field masks, read-only registers,
+       ``STATUS``, the error log and interrupt (first error kept, write-one-to-clear, two errors
+       in a cycle, an event in the cycle of its clear), unmapped offsets, every counter offset,
+       ``MSHR_PEAK``, the miss latency across a wrap of the time base, freeze, clear, clear
+       against an event, saturation, and a reset after use. ``fe_regs_small`` runs at 64 KiB.
+   * - ``fe_wcb``
+     - The write-combining buffer (``bhr_wcb_tb``) against a model: back-to-back merges,
+       forwards, a full acknowledgement list and a discard, then 30,000 random cycles and a
+       drain. Forwarded bytes, drain picks, acknowledgements in order with their error flag, and
+       the lost-store error of a discard are checked.
+
+Pipeline
+~~~~~~~~
+
+``bhr_pipe_tb`` runs the pipeline (``bhr_pipe``) at 64 KiB with models of the front end, MSHR
+file, buffer, ring and persistent table, on 12 lines, six in each of two sets. A reference of the
+chiplet's view checks every answer. At the end of every test the tokens in the duplicate tags
+must match those outside, and every token is taken back with GETX, after which memory's data must
+equal the chiplet's view. Every test also checks that each accepted load is counted exactly once
+as a hit, a miss or a join, that a served replay is never performed ahead of an older parked
+request of its line, and that store completions equal merged stores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``pipe_hits``
+     - 16 back-to-back read hits on one set, both sectors. Each takes 4 cycles from handshake
+       to response, one accepted per cycle.
+   * - ``pipe_dr1``
+     - A load of a line with a buffered chiplet store must not take the fill bypass, and a load
+       of a clean line must.
+   * - ``pipe_dr2``
+     - An atomic parked behind a read miss that gets only some tokens is reissued after the
+       MSHR retires and must escalate its new MSHR.
+   * - ``pipe_dr5``
+     - A store parked behind a read miss must raise the MSHR's need, merge inside the hold and
+       be drained by it.
+   * - ``pipe_dr7``
+     - A hold with no response slot free, under 25% snoops. A pass must report the missing
+       slot, hold replays may wait at most 8 cycles and snoops 40, and the MSHR may not retire
+       with its target unserved.
+   * - ``pipe_random_1`` to ``_4``
+     - 400 random requests (35% stores, 10% atomics) with snoops, stray tokens and
+       backpressure, then a drain. ``_2`` adds persistent requests of another slice, ``_3`` has
+       2 MSHRs with 50% stores and 20% atomics, and ``_4`` runs 1,500 requests with 10% snoops
+       and 5% stray tokens.
+   * - ``pipe_err``
+     - A read error on a line with a buffered device store and a load. Both get ``error``, the
+       MSHR is told, the entry is discarded, and the line then loads again.
+   * - ``pipe_err_parked``
+     - A load miss whose read fails, with an atomic and two loads parked behind it. Every
+       request gets ``error``, and every load is still counted once.
+   * - ``pipe_pers``
+     - A persistent forward sends every token to the winner. A forward during the slice's own
+       hold is put off with a kick to the table and sent after the hold.
+   * - ``pipe_replay_cause``
+     - A request parked for want of a free MSHR replays without escalating, and one parked on
+       an MSHR that has retired escalates its new MSHR, whatever tokens of the line the slice
+       holds.
+   * - ``pipe_order_hold``
+     - A device atomic and a device store parked behind a load miss. The hold answers the load
+       and then finds no response slot, so the atomic stays while its round goes on. The store
+       must not merge while the atomic is still parked.
+
+MSHR file, persistent table, snoop responder and predictor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``bhr_mshr_tb`` drives the MSHR file (``bhr_mshr_file``) from the pipeline and ring sides and
+checks it against a reference model of the entries. The model checks lookups and retirement, the
+hold sequence (targets in slot order, parked requests, the drain, then PDEACT), the fields, order
+and timing of transient requests against the timer rules, and the persistent slot, oldest
+escalated entry first. The ``_formal`` tests run at the formal size (three slices, two MSHRs of
+two targets).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``mshr_timing``
+     - Exact timer, backoff, retry and escalation timing: plain retries, ``MEMWAIT`` in the first
+       attempt and a state update that ends it, random backoff, a clean miss sent at allocation,
+       a predicted first attempt, escalation at allocation, and lines homed at this slice.
+   * - ``mshr_hold``
+     - Eight targets under backpressure, a first target served by the fill, permission lost
+       before the last target and after a persistent request, a target joining before the parked
+       phase, a need raised to write before and during the hold, read errors, and the persistent
+       slot order. The new transient attempt after a persistent start must count as a retry and
+       not a first attempt.
+   * - ``mshr_cam``, ``mshr_cam_formal``
+     - Lookups in the cycles of allocation and retirement, and every entry busy.
+   * - ``mshr_random``, ``_s2``, ``mshr_random_formal``, ``_s9`` to ``_s11``, ``_s27``, ``_s60``
+     - 60,000 cycles of random traffic on every port over 24 lines, with a timeout of 30 to 80
+       cycles, random backoff and backpressure.
+   * - ``mshr_yield``, ``mshr_yield_formal``
+     - Persistent winners elsewhere: a target stays while a lower slice wins, the winner leaves
+       before it takes the line or arrives during the hold, a higher slice wins while this slice
+       has no entry, and targets after a stayed one wait for it.
+   * - ``mshr_stale``, ``mshr_stale_formal``
+     - In four rounds, the ring stop holds an entry's first request while the entry gets its line
+       and retires, and the entry is then allocated to a line with a prediction. When the ring
+       stop takes requests again, only the new line's predicted first request may leave, and the
+       first, retry and predicted send events must match the requests taken.
+   * - ``mshr_fair``
+     - 6,000 cycles in which the ring stop takes a request in a quarter of the cycles, every
+       sent entry is served and retires, and a new line is allocated as soon as the last one is
+       taken, every third a clean miss. No entry may wait behind more than 63 requests of others
+       for its first send, and at least 256 allocations must be made.
+   * - ``ptable_random``, ``ptable_seed2``
+     - The persistent table (``bhr_ptable_tb``) against a reference table: the slot grant rule,
+       P2 lookups, forwards only to the current winner and never to this slice, own messages in
+       order with PACT first, marking on completion, and the activation pulses.
+   * - ``snoop_filter``, ``snoop_seed3``
+     - The snoop responder (``bhr_snoop_tb``) against reference duplicate tags. Snoops before
+       any tag write find every set empty, then random traffic with and without tag writes aimed
+       at the queue head. Delivered snoops keep their order, a skipped snoop must have had an
+       empty reply, and each filter decision must match the tags as written up to its cycle.
+   * - ``predictor_train``
+     - The predictor (``bhr_predictor_tb``) against a reference of each line's last holder and
+       its confidence, with the enable off for a stretch. A lookup must see every training that
+       arrived two or more cycles before it.
+
+Ring stop
+~~~~~~~~~
+
+``bhr_ring_tb`` joins eight ring stops on both rings, with 7 register stages at every chiplet
+boundary, and drives their agent ports at random. It checks that every request reaches
+each snoop and home queue it names exactly once with its fields unchanged, that persistent
+messages keep their source's order, that responses arrive in order at the right agent, that no
+source holds more credits than ``CreditsPerSource`` toward one agent, and that nothing is
+accepted or injected before memory-ready. At the end every credit must be back and none owed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``ring_random_1`` to ``_3``
+     - 3,000 cycles of transient and persistent requests and responses, with 85% ready.
+   * - ``ring_full_1``, ``_2``
+     - The same with 70% ready and stalls. A flit must go round and a source must run out of
+       credits.
+   * - ``ring_starve_1``, ``_2``
+     - Slices 5 to 7 stream broadcasts that fill the clockwise slot from slice 0. Slice 0 must
+       reserve a slot, and its persistent messages and responses must inject within 51 cycles
+       (the wait bound of 8, plus 7, plus the 36-cycle ring).
+   * - ``ring_memready_1``
+     - Slices 4 to 7 without memory-ready for half the run.
+   * - ``ring_reset_1``
+     - Every stop reset in mid-traffic, then traffic again.
+   * - ``ring_snoops_1``
+     - Broadcasts only, with every queue ready, so that both rings often bring a snoop to one
+       stop in the same cycle. At least 1,000 requests must be delivered, and no snoop may go
+       round at a stop other than the line's home.
+
+Home agent
+~~~~~~~~~~
+
+``bhr_home_tb`` runs the home agent with an AXI memory model and models of the caches and of
+the ring stop's reply queue. It checks that tokens are conserved, that replies are pushed only
+into reserved slots and with a credit, that nothing moves before memory-ready, that no take is
+issued while a write to its line is open, and that every error is logged. At the end every
+``MEMWAIT`` must have been answered and every credit released, and after the caches return
+their tokens, memory must hold all of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and check
+   * - ``home_basic``
+     - A GETS takes every token, a GETX for a line known empty is dropped, a token-only return
+       is taken again, a GETS after a dirty write-back gets the written data, a second request
+       while a take is open is dropped, an evicted filter entry gives ``MEMDONE``, and eight
+       takes and eight writes are open at once.
+   * - ``home_filter_race``
+     - Returns that race takes, before and after them and while a reply waits for a credit.
+   * - ``home_depth``
+     - A burst of misses fills the take table while one requester has no credits. R must never
+       wait, and the held replies must follow the credits.
+   * - ``home_read_error``, ``home_write_error``
+     - Read errors on transient and persistent takes give error TOKs and leave memory's tokens,
+       and a failed write-back still counts its tokens.
+   * - ``home_persistent``
+     - A write-back forwarded straight to the winner, a lower slice that wins and gets the
+       tokens, an activation while a return waits behind stalled writes, memory's tokens taken
+       for the winner, and tokens sent through memory while the forward credit is in use.
+   * - ``home_handoff``
+     - A winner leaves while its takeback waits for a take slot in a full take table, and the
+       home's own slice, next in line, must collect the tokens.
+   * - ``home_random_1`` to ``_3``
+     - 100,000 cycles of requests, returns, writes and persistent requests, with 20% memory
+       stalls and 3% read and write errors. Every persistent request must complete.
+   * - ``home_reset``
+     - A reset with reads and writes open at memory, and a request in the first cycle after it,
+       which must wait for memory-ready.
+   * - ``amo_alu_random``
+     - The atomic ALU (``bhr_amo_alu_tb``) against a reference on integer types, 4,000 vectors
+       for every op and size.
+
+Smoke tests
+~~~~~~~~~~~
+
+``smoke_reset`` holds one slice in reset for 8 cycles and then without memory-ready for 32, and
+the slice must accept nothing, answer nothing and drive no ring flit, credit or AXI request. The
+``d2d_smoke_*`` tests join two links through a 4-cycle channel and a ring loop. Every pair must
+leave the peer unchanged and in order, both sides must be up at the end, and each direction must
+deliver enough pairs. ``d2d_smoke_clean`` requires a 7-cycle crossing, ``d2d_smoke_errors``
+flips and drops flits and stalls the PHYs, and ``d2d_smoke_own_stall`` holds a DATA flit for
+2,000 cycles with the shortest timeout, where the link must stay up.
+
+The proof harnesses also run as simulation tests (``formal_props_*`` and ``d2d_formal_props_*``),
+described under Formal proofs and Die-to-die link. The link's unit tests are described in Link
+unit testbench, the guide beside that testbench.
 
 Coverage
 --------

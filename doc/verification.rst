@@ -38,10 +38,11 @@ System testbench
        its address is accepted, a write when its last data beat arrives. Responses follow 150
        cycles later, or after a read latency that the test sets, with many transactions in
        flight. AR, AW and W ready and B valid are held low at random (``+axi_stall=N``), and
-       chosen reads or writes return SLVERR (or DECERR for reads, where a test asks for it). The controller implements the memory contract of the
-       interface specification: metadata starts at all T tokens with the owner, a read takes the
-       tokens, a failed read leaves them, and a write adds them even when it fails. A failed write leaves
-       the data unchanged, and its line is then left out of the model's checks.
+       chosen reads or writes return SLVERR, or DECERR for reads where a test asks for it. The
+       controller implements the memory contract of the interface specification: metadata
+       starts at all T tokens with the owner, a read takes the tokens, a failed read leaves
+       them, and a write adds them even when it fails. A failed write leaves the data unchanged,
+       and its line is then left out of the model's checks.
    * - Memory-ready
      - Each controller raises its own ready a set number of cycles after reset. Every slice gets
        the AND of the four, gated by reset.
@@ -295,10 +296,10 @@ Tests
    * - ``sys_order_atomic_store``
      - One chiplet issues nine loads of a missing line and then an atomic add of bytes 16 to 23,
        with a 200-cycle memory read. The slice's responses are held from about cycle 100 to
-       cycle 600 after the first load, and a device store to bytes 16 to 23 and a load are accepted at cycles 201
-       and 202. The line must arrive while responses are held, and the atomic must return
-       memory's old value. A later load must read the store's bytes, so the store was
-       performed after the atomic.
+       cycle 600 after the first load, and a device store to bytes 16 to 23 and a load are
+       accepted at about cycles 201 and 202. The line must arrive while responses are held, and
+       the atomic must return memory's old value. A later load must read the store's bytes, so
+       the store was performed after the atomic.
    * - ``sys_order_atomic_contended``
      - For 25 rounds every chiplet issues up to four loads, an atomic add to bytes 16 to 23, a
        store over those bytes at chiplet or device scope and a load of one line, with an 8-cycle
@@ -319,10 +320,10 @@ Tests
    * - ``sys_side_release``
      - The same with a chiplet release and then a workgroup release.
    * - ``sys_side_random``
-     - Twelve streams per chiplet of 100 random loads, stores, atomics (10%), releases and
-       acquires each on 12 lines, with no backpressure. Every acquire and every workgroup or chiplet release
-       must be answered within 4 cycles at both slices, and at least 50 answers must be
-       measured.
+     - Twelve streams per chiplet, each of 100 random loads, stores, atomics (10%), releases
+       and acquires on 12 lines, with no backpressure. Every acquire and every workgroup or
+       chiplet release must be answered within 4 cycles at both slices, and at least 50 answers
+       must be measured.
    * - ``sys_ce1`` to ``sys_ce4``
      - The counterexamples of the protocol models, below.
 

@@ -16,9 +16,10 @@
   // A side-path request is answered within this many cycles of acceptance
   localparam longint StressSideLimit = 4;
 
-  // With no response held back for StressQuietWindow cycles, a presented request that no parking
-  // rule can refuse is taken within StressAcceptLimit cycles. Six requests at most are ahead of
-  // it and the pipeline takes one in every 4 cycles.
+  // The port may stay closed while any line of its slice is at the parking limit. With no line
+  // holding as many open requests as the limit and no response held back for
+  // StressQuietWindow cycles, a presented request is taken within StressAcceptLimit cycles,
+  // because six requests at most are ahead of it and the pipeline takes one in every 4 cycles.
   localparam longint StressAcceptLimit = 32;
   localparam longint StressQuietWindow = 128;
 
@@ -51,8 +52,8 @@
   longint        stress_stall[NumSlices];
   longint        stress_last_stall[NumSlices];
   int            stress_held_id[NumSlices];
-  longint        stress_held_since[NumSlices];
   bit            stress_held_failed[NumSlices];
+  longint        stress_free_since[NumSlices];
   stress_event_t stress_held[$];
   stress_event_t stress_errors_seen[$];
   bit            stress_monitor_on;
@@ -67,7 +68,6 @@
       stress_stall[s] = 0;
       stress_last_stall[s] = -1000000;
       stress_held_id[s] = -1;
-      stress_held_since[s] = 0;
       stress_held_failed[s] = 1'b0;
     end
   end
@@ -99,6 +99,18 @@
       default: name = "op?";
     endcase
     return (int'(scope) < 3) ? {scopes[int'(scope)], " ", name} : name;
+  endfunction
+
+  function automatic int open_device_releases(int s);
+    int count;
+    count = 0;
+    for (int id = 0; id < int'(MaxIds); id++) begin
+      if (stress_open[s][id] >= 0 && stress_recs[stress_open[s][id]].op == OP_RELEASE &&
+          stress_recs[stress_open[s][id]].scope == SCOPE_DEVICE) begin
+        count++;
+      end
+    end
+    return count;
   endfunction
 
   function automatic string rec_text(stress_rec_t r);
@@ -142,27 +154,30 @@
         if (req_valid[s] && req_ready[s] === 1'b0) begin
           xbar_op_e op;
           line_t line;
-          bit free;
           op = req[s].op;
           line = addr_line(req[s].addr);
           if (stress_held_id[s] != int'(req[s].id)) begin
             stress_held_id[s] = int'(req[s].id);
-            stress_held_since[s] = longint'(tb_cycle);
             stress_held_failed[s] = 1'b0;
+            stress_free_since[s] = longint'(tb_cycle);
             if (line_op(op)) begin
               stress_held.push_back('{slice: s, line: line, cycle: longint'(tb_cycle),
                                       stall: stress_stall[s]});
             end
           end
-          free = !line_op(op) || !stress_line_open[s].exists(line) || stress_line_open[s][line] == 0;
-          if (free && !stress_held_failed[s] &&
-              longint'(tb_cycle) - stress_held_since[s] >= StressAcceptLimit &&
-              stress_held_since[s] - stress_last_stall[s] > StressQuietWindow) begin
+          foreach (stress_line_open[s][open_line]) begin
+            if (stress_line_open[s][open_line] >= int'(HoldParkedMax)) begin
+              stress_free_since[s] = longint'(tb_cycle) + 1;
+            end
+          end
+          if (!stress_held_failed[s] &&
+              longint'(tb_cycle) - stress_free_since[s] >= StressAcceptLimit &&
+              stress_free_since[s] - stress_last_stall[s] > StressQuietWindow) begin
             stress_held_failed[s] = 1'b1;
             stress_fail("port refuses a free request",
-                        $sformatf("slice %0d held ready low for %0d cycles against a %s of line %h with no request of that line open and no response held back",
-                                  s, longint'(tb_cycle) - stress_held_since[s], op_name(op, req[s].scope),
-                                  line));
+                        $sformatf("slice %0d held ready low for %0d cycles against a %s of line %h with fewer than %0d requests open on every line, %0d device releases open and no response held back",
+                                  s, longint'(tb_cycle) - stress_free_since[s], op_name(op, req[s].scope),
+                                  line, HoldParkedMax, open_device_releases(s)));
           end
         end else begin
           stress_held_id[s] = -1;
@@ -204,6 +219,7 @@
           end else begin
             stress_recs[idx].answered = longint'(tb_cycle);
             stress_recs[idx].error = rsp[s].error;
+            if (rsp[s].error && line_op(stress_recs[idx].op)) cover_hit("stress_error_response");
             stress_open[s][int'(rsp[s].id)] = -1;
             if (line_op(stress_recs[idx].op)) stress_line_open[s][stress_recs[idx].line]--;
           end
@@ -323,7 +339,6 @@
         if (r.accepted > e.cycle - StressAdmit) break;
         if (wait_after(r, e.cycle, e.stall) < StressWaitMargin || checked.exists(idx)) continue;
         checked[idx] = 1'b1;
-        cover_hit("stress_error_waiting");
         if (r.answered >= 0 && !r.error) begin
           stress_fail("read error missed",
                       $sformatf("%s was waiting when memory's error reply reached the slice at %0d, and was answered without error",
@@ -332,6 +347,38 @@
       end
     end
   endfunction
+
+  // Every accepted load is counted once, and so is every store merged and atomic performed
+  task automatic check_stress_counters(bit read_errors);
+    longint loads[NumSlices];
+    longint stores[NumSlices];
+    longint atomics[NumSlices];
+    wait_quiet();
+    read_counters();
+    counter_phase = "stress";
+    for (int s = 0; s < NumSlices; s++) begin
+      loads[s] = 0;
+      stores[s] = 0;
+      atomics[s] = 0;
+    end
+    foreach (stress_recs[i]) begin
+      if (stress_recs[i].op == OP_LOAD) loads[stress_recs[i].slice]++;
+      if (stress_recs[i].op == OP_STORE && !stress_recs[i].error) stores[stress_recs[i].slice]++;
+      if (stress_recs[i].op == OP_ATOMIC && !stress_recs[i].error) atomics[stress_recs[i].slice]++;
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      longint sum;
+      sum = counter[s][CntReadHit] + counter[s][CntReadMiss] + counter[s][CntLoadJoin];
+      $display("[%0d] stress: slice %0d counted %0d loads of %0d accepted, %0d merges, %0d atomics",
+               tb_cycle, s, sum, loads[s], counter[s][CntStoreMerge], counter[s][CntAtomic]);
+      if (sum != loads[s]) begin
+        stress_fail("load counters", $sformatf("slice %0d: READ_HIT + READ_MISS + LOAD_JOIN is %0d, %0d loads were accepted",
+                                               s, sum, loads[s]));
+      end
+      if (!read_errors) counter_equal(s, CntStoreMerge, stores[s]);
+      if (AtomicsBuilt) counter_equal(s, CntAtomic, atomics[s]);
+    end
+  endtask
 
   // Every accepted request was answered
   function automatic void check_answered();
@@ -636,6 +683,10 @@
       $display("SUMMARY stress check failed: %s, %0d times", kind, stress_fail_count[kind]);
     end
     if (stress_side_checked != 0) cover_hit("stress_side_checked");
+    if (all_done) begin
+      $display("[%0d] stress: reading the counters once every slice is quiet", tb_cycle);
+      check_stress_counters(stress_error_cycles != 0);
+    end
     foreach (stress_txns[i]) if (!stress_txns[i].dropped) answered.push_back(stress_txns[i]);
     report_latencies("stress requests", answered);
     $display("CHECKED loads=%0d atomics=%0d deferred=%0d", model_checks, atomic_checks,

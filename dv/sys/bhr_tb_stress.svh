@@ -683,6 +683,18 @@
       $display("SUMMARY stress check failed: %s, %0d times", kind, stress_fail_count[kind]);
     end
     if (stress_side_checked != 0) cover_hit("stress_side_checked");
+
+    // Check that the error line's home logged the read error
+    if (stress_error_cycles != 0 && stat_read_errors != 0) begin
+      logic [31:0] value;
+      apb_read(int'(home_slice(error_line)), RegIrqStatus, value);
+      $display("[%0d] stress: IRQ_STATUS of home slice %0d is %h", tb_cycle, home_slice(error_line),
+               value);
+      if (!value[0]) begin
+        stress_fail("error log", $sformatf("home slice %0d of line %h saw read errors and IRQ_STATUS is %h",
+                                           home_slice(error_line), error_line, value));
+      end
+    end
     if (all_done) begin
       $display("[%0d] stress: reading the counters once every slice is quiet", tb_cycle);
       check_stress_counters(stress_error_cycles != 0);

@@ -24,18 +24,20 @@
   localparam longint StressQuietWindow = 128;
 
   typedef struct {
-    int       slice;
-    int       id;
-    line_t    line;
-    xbar_op_e op;
-    scope_e   scope;
-    longint   accepted;
-    longint   offered;
-    longint   answered;
-    longint   stall_at_accept;
-    longint   stall_at_offer;
-    bit       quiet_before;
-    bit       error;
+    int        slice;
+    int        id;
+    line_t     line;
+    xbar_op_e  op;
+    scope_e    scope;
+    amo_op_e   amo_op;
+    amo_size_e amo_size;
+    longint    accepted;
+    longint    offered;
+    longint    answered;
+    longint    stall_at_accept;
+    longint    stall_at_offer;
+    bit        quiet_before;
+    bit        error;
   } stress_rec_t;
 
   typedef struct {
@@ -54,6 +56,7 @@
   int            stress_held_id[NumSlices];
   bit            stress_held_failed[NumSlices];
   longint        stress_free_since[NumSlices];
+  int            stress_crowded[NumSlices];
   stress_event_t stress_held[$];
   stress_event_t stress_errors_seen[$];
   bit            stress_monitor_on;
@@ -69,6 +72,7 @@
       stress_last_stall[s] = -1000000;
       stress_held_id[s] = -1;
       stress_held_failed[s] = 1'b0;
+      stress_crowded[s] = 0;
     end
   end
 
@@ -130,6 +134,8 @@
           r.line = addr_line(req[s].addr);
           r.op = req[s].op;
           r.scope = req[s].scope;
+          r.amo_op = req[s].amo_op;
+          r.amo_size = req[s].amo_size;
           r.accepted = longint'(tb_cycle);
           r.offered = -1;
           r.answered = -1;
@@ -147,6 +153,7 @@
             stress_by_line[s][r.line].push_back(stress_recs.size() - 1);
             if (!stress_line_open[s].exists(r.line)) stress_line_open[s][r.line] = 0;
             stress_line_open[s][r.line]++;
+            if (stress_line_open[s][r.line] == int'(HoldParkedMax)) stress_crowded[s]++;
           end
         end
 
@@ -165,11 +172,7 @@
                                       stall: stress_stall[s]});
             end
           end
-          foreach (stress_line_open[s][open_line]) begin
-            if (stress_line_open[s][open_line] >= int'(HoldParkedMax)) begin
-              stress_free_since[s] = longint'(tb_cycle) + 1;
-            end
-          end
+          if (stress_crowded[s] != 0) stress_free_since[s] = longint'(tb_cycle) + 1;
           if (!stress_held_failed[s] &&
               longint'(tb_cycle) - stress_free_since[s] >= StressAcceptLimit &&
               stress_free_since[s] - stress_last_stall[s] > StressQuietWindow) begin
@@ -221,7 +224,10 @@
             stress_recs[idx].error = rsp[s].error;
             if (rsp[s].error && line_op(stress_recs[idx].op)) cover_hit("stress_error_response");
             stress_open[s][int'(rsp[s].id)] = -1;
-            if (line_op(stress_recs[idx].op)) stress_line_open[s][stress_recs[idx].line]--;
+            if (line_op(stress_recs[idx].op)) begin
+              if (stress_line_open[s][stress_recs[idx].line] == int'(HoldParkedMax)) stress_crowded[s]--;
+              stress_line_open[s][stress_recs[idx].line]--;
+            end
           end
         end
 
@@ -272,7 +278,8 @@
     targets = 0;
     parking = 1'b0;
     list = "";
-    foreach (stress_by_line[s][line][k]) begin
+    if (!stress_by_line[s].exists(line)) return 0;
+    for (int k = 0; k < stress_by_line[s][line].size(); k++) begin
       r = stress_recs[stress_by_line[s][line][k]];
       if (r.accepted > t || (r.accepted == t && !include_t)) break;
       if (r.op == OP_STORE && r.scope == SCOPE_DEVICE) continue;
@@ -297,20 +304,16 @@
     string list;
     stress_rec_t r;
     most = 0;
-    foreach (stress_by_line[s]) begin
-      foreach (stress_by_line[s][line]) begin
-        foreach (stress_by_line[s][line][k]) begin
-          r = stress_recs[stress_by_line[s][line][k]];
-          count = may_park(s, line, r.accepted, r.stall_at_accept, 1'b1, list);
-          if (count > most) most = count;
-          if (count >= 1) cover_hit("stress_parked");
-          if (count == int'(HoldParkedMax)) cover_hit("stress_park_limit");
-          if (count > int'(HoldParkedMax)) begin
-            stress_fail("parking limit",
-                        $sformatf("%s took the line to %0d requests that may park, limit %0d:%s",
-                                  rec_text(r), count, HoldParkedMax, list));
-          end
-        end
+    foreach (stress_by_line[s, line, k]) begin
+      r = stress_recs[stress_by_line[s][line][k]];
+      count = may_park(s, line, r.accepted, r.stall_at_accept, 1'b1, list);
+      if (count > most) most = count;
+      if (count >= 1) cover_hit("stress_parked");
+      if (count == int'(HoldParkedMax)) cover_hit("stress_park_limit");
+      if (count > int'(HoldParkedMax)) begin
+        stress_fail("parking limit",
+                    $sformatf("%s took the line to %0d requests that may park, limit %0d:%s",
+                              rec_text(r), count, HoldParkedMax, list));
       end
     end
     $display("[%0d] stress: most requests that may park on one line at one slice %0d", tb_cycle,
@@ -332,7 +335,7 @@
     foreach (stress_errors_seen[i]) begin
       e = stress_errors_seen[i];
       if (!stress_by_line[e.slice].exists(e.line)) continue;
-      foreach (stress_by_line[e.slice][e.line][k]) begin
+      for (int k = 0; k < stress_by_line[e.slice][e.line].size(); k++) begin
         int idx;
         idx = stress_by_line[e.slice][e.line][k];
         r = stress_recs[idx];
@@ -379,6 +382,25 @@
       if (AtomicsBuilt) counter_equal(s, CntAtomic, atomics[s]);
     end
   endtask
+
+  // Every atomic operation and size was performed at least once
+  function automatic void check_atomic_kinds();
+    int unsigned performed[int][2];
+    for (int op = int'(AMO_ADD); op <= int'(AMO_CAS); op++) performed[op] = '{0, 0};
+    foreach (stress_recs[i]) begin
+      if (stress_recs[i].op == OP_ATOMIC && stress_recs[i].answered >= 0 && !stress_recs[i].error &&
+          performed.exists(int'(stress_recs[i].amo_op))) begin
+        performed[int'(stress_recs[i].amo_op)][int'(stress_recs[i].amo_size)]++;
+      end
+    end
+    foreach (performed[op]) begin
+      for (int size = 0; size < 2; size++) begin
+        if (performed[op][size] == 0) begin
+          stress_fail("atomic kinds", $sformatf("no atomic %0d of size %0d was performed", op, size));
+        end
+      end
+    end
+  endfunction
 
   // Every accepted request was answered
   function automatic void check_answered();
@@ -677,11 +699,9 @@
     check_answered();
     check_parking();
     check_error_replies();
+    if (AtomicsBuilt) check_atomic_kinds();
     $display("SUMMARY stress side path: %0d answers checked, worst %0d cycles, %0d skipped after backpressure",
              stress_side_checked, stress_side_worst, stress_side_skipped);
-    foreach (stress_fail_count[kind]) begin
-      $display("SUMMARY stress check failed: %s, %0d times", kind, stress_fail_count[kind]);
-    end
     if (stress_side_checked != 0) cover_hit("stress_side_checked");
 
     // Check that the error line's home logged the read error
@@ -698,6 +718,9 @@
     if (all_done) begin
       $display("[%0d] stress: reading the counters once every slice is quiet", tb_cycle);
       check_stress_counters(stress_error_cycles != 0);
+    end
+    foreach (stress_fail_count[kind]) begin
+      $display("SUMMARY stress check failed: %s, %0d times", kind, stress_fail_count[kind]);
     end
     foreach (stress_txns[i]) if (!stress_txns[i].dropped) answered.push_back(stress_txns[i]);
     report_latencies("stress requests", answered);

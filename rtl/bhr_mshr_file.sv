@@ -158,6 +158,7 @@ module bhr_mshr_file
   mshr_mask_t retiring;
   mshr_mask_t in_hold;
   mshr_mask_t send_req;
+  mshr_mask_t sending;
   mshr_mask_t esc_req;
   mshr_mask_t esc_wait;
   mshr_mask_t hold_req;
@@ -167,6 +168,7 @@ module bhr_mshr_file
   mshr_mask_t error;
   mshr_mask_t has_read;
   mshr_mask_t has_all;
+  mshr_mask_t retried;
   mshr_mask_t met;
   need_e need[NumMshrs];
   attempt_t attempt[NumMshrs];
@@ -244,6 +246,7 @@ module bhr_mshr_file
   logic [TargetIdxW-1:0] eng_issue_slot;
   logic eng_end;
   logic eng_decide;
+  mshr_idx_t eng_decide_idx;
   logic [1:0] eng_decision;
   logic eng_resume;
 
@@ -286,6 +289,7 @@ module bhr_mshr_file
 
     assign alloc_this[e] = alloc_valid_i && (free_idx_q == mshr_idx_t'(e));
     assign need_write[e] = (need[e] == NEED_WRITE);
+    assign retried[e] = (attempt[e] != '0);
 
     bhr_mshr_entry #(
         .TimeW(TimeW)
@@ -324,7 +328,7 @@ module bhr_mshr_file
         .hold_done_slot_i(hold_done_slot_i),
         .hold_done_served_i(hold_done_served_i),
         .hold_end_i(eng_end && (eng_idx == mshr_idx_t'(e))),
-        .decide_i(eng_decide && (eng_idx == mshr_idx_t'(e))),
+        .decide_i(eng_decide && (eng_decide_idx == mshr_idx_t'(e))),
         .decision_i(eng_decision),
         .resume_i(eng_resume && (eng_idx == mshr_idx_t'(e))),
         .free_o(free[e]),
@@ -333,6 +337,7 @@ module bhr_mshr_file
         .retiring_o(retiring[e]),
         .in_hold_o(in_hold[e]),
         .send_req_o(send_req[e]),
+        .sending_o(sending[e]),
         .esc_req_o(esc_req[e]),
         .esc_wait_o(esc_wait[e]),
         .hold_req_o(hold_req[e]),
@@ -404,7 +409,7 @@ module bhr_mshr_file
 
   // Compare at P1 against the state after this cycle's allocation and retirement
   assign retire_mask = retiring
-      | ((eng_decide && (eng_decision == DecideRetire)) ? (mshr_mask_t'(1) << eng_idx) : '0);
+      | ((eng_decide && (eng_decision == DecideRetire)) ? (mshr_mask_t'(1) << eng_decide_idx) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -559,13 +564,14 @@ module bhr_mshr_file
       .alloc_escalate_i(alloc_escalate_i),
       .alloc_sector_i  (alloc_target_valid_i && alloc_target_i.sector),
       .send_req_i      (send_req),
+      .sending_i       (sending),
       .need_write_i    (need_write),
       .attempt_i       (attempt),
       .line_i          (line_q),
       .home_i          (home_q),
       .sector_i        (sector_q),
       .pred_drop_i     (pred_drop),
-      .pred_drop_idx_i (eng_idx),
+      .pred_drop_idx_i (eng_decide_idx),
       .pred_hit_i      (pred_hit_i),
       .pred_dest_i     (pred_dest_i),
       .fast_send_o     (fast_send),
@@ -607,6 +613,7 @@ module bhr_mshr_file
       .issued_i          (issued),
       .error_i           (error),
       .persistent_i      (persistent),
+      .retried_i         (retried),
       .need_write_i      (need_write),
       .has_read_i        (has_read),
       .has_all_i         (has_all),
@@ -630,6 +637,7 @@ module bhr_mshr_file
       .end_valid_o       (eng_end),
       .pers_done_o       (pers_done_o),
       .decide_valid_o    (eng_decide),
+      .decide_idx_o      (eng_decide_idx),
       .decision_o        (eng_decision),
       .resume_valid_o    (eng_resume)
   );
@@ -659,15 +667,16 @@ module bhr_mshr_file
 
   // Performance events
   bhr_mshr_events u_events (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .alloc_i     (alloc_this),
-      .alloc_sent_i(alloc_done),
-      .sent_i      (sent),
-      .sent_idx_i  (sent_idx),
-      .treq_i      (treq_o),
-      .met_i       (met),
-      .events_o    (events_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_i         (alloc_this),
+      .alloc_sent_i    (alloc_done),
+      .alloc_escalate_i(alloc_escalate_i),
+      .sent_i          (sent),
+      .sent_idx_i      (sent_idx),
+      .treq_i          (treq_o),
+      .met_i           (met),
+      .events_o        (events_o)
   );
 
   // Interface checks

@@ -78,6 +78,7 @@ package bhr_tb_pkg;
   bit line_tainted[line_t];
   bit rd_err_all;
   bit wr_err_all;
+  bit rd_err_decode;
 
   // Controller knobs (percent of cycles a ready or valid is held low)
   int unsigned hbm_ar_stall = 0;
@@ -85,6 +86,9 @@ package bhr_tb_pkg;
   int unsigned hbm_w_stall = 0;
   int unsigned hbm_b_stall = 0;
   int unsigned hbm_ready_delay[NumChiplets];
+
+  // Read latency of every controller in cycles, or 0 for the controller's own parameter
+  int unsigned hbm_read_latency = 0;
 
   // Statistics
   int unsigned stat_reads;

@@ -183,6 +183,10 @@
                                   line, HoldParkedMax, open_device_releases(s)));
           end
         end else begin
+          if (stress_held_id[s] >= 0 && stress_held_failed[s]) begin
+            $display("[%0d] stress: slice %0d took id %0d after the port was closed %0d cycles with no line at its limit",
+                     tb_cycle, s, stress_held_id[s], longint'(tb_cycle) - stress_free_since[s]);
+          end
           stress_held_id[s] = -1;
         end
 

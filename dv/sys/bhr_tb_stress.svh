@@ -545,26 +545,33 @@
     stress_wait(list, limit, all_done);
   endtask
 
-  // Response backpressure in long bursts at every port
+  // Response backpressure in long bursts, at every port or at a few
   task automatic stress_backpressure();
     while (stress_running) begin
       rsp_stall = 0;
+      for (int s = 0; s < NumSlices; s++) rsp_hold[s] = 1'b0;
       repeat ($urandom_range(stress_bp_off_max, stress_bp_off_min)) begin
         if (!stress_running) break;
         @(posedge clk);
       end
       if (!stress_running) break;
-      rsp_stall = 100;
+      if ($urandom_range(1) == 0) begin
+        rsp_stall = 100;
+      end else begin
+        for (int s = 0; s < NumSlices; s++) rsp_hold[s] = ($urandom_range(2) == 0);
+      end
       cover_hit("stress_backpressure_burst");
       repeat ($urandom_range(stress_bp_on_max, stress_bp_on_min)) @(posedge clk);
     end
     rsp_stall = 0;
+    for (int s = 0; s < NumSlices; s++) rsp_hold[s] = 1'b0;
   endtask
 
-  // Memory latency: read addresses held back for a while, or taken slowly
+  // Memory latency: a new read latency now and then, and read addresses held back for a while
   task automatic stress_memory();
     while (stress_running) begin
       hbm_ar_stall = 0;
+      hbm_read_latency = $urandom_range(1) ? $urandom_range(400, 100) : HbmLatency;
       repeat ($urandom_range(1500, 300)) begin
         if (!stress_running) break;
         @(posedge clk);
@@ -579,6 +586,7 @@
       repeat ($urandom_range(400, 50)) @(posedge clk);
     end
     hbm_ar_stall = 0;
+    hbm_read_latency = 0;
   endtask
 
   // Progress while the traffic runs

@@ -184,43 +184,54 @@
     expect_checks(11);
   endtask
 
-  // Every chiplet fights over one line with loads, atomics and stores, with a short timeout
+  // Every chiplet fights over a few lines with loads, atomics and stores, with a short timeout
   task automatic test_order_atomic_contended();
-    line_t line;
+    line_t lines[$];
     int unsigned rounds;
     int unsigned timeout;
+    int unsigned line_count;
     bhr_tb_txn list[$];
 
     rounds = 25;
     timeout = 8;
+    line_count = 4;
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("timeout=%d", timeout));
+    void'($value$plusargs("lines=%d", line_count));
     for (int s = 0; s < NumSlices; s++) begin
       apb_write(s, RegTimeout, 32'(timeout));
       apb_write(s, RegBackoff, 32'd1);
     end
-    line = find_line($urandom_range(NumSlices - 1), -1, 64'h320000 + 64'h100 * $urandom_range(255));
-    $display("[%0d] line %h (home slice %0d), %0d rounds of loads, an atomic, a store and a load from every chiplet, timeout %0d",
-             tb_cycle, line, home_slice(line), rounds, timeout);
+    lines.push_back(find_line($urandom_range(NumSlices - 1), -1, 64'h320000 + 64'h100 * $urandom_range(255)));
+    while (lines.size() < line_count) begin
+      lines.push_back(find_line($urandom_range(NumSlices - 1), -1, lines[$] + 1));
+    end
+    foreach (lines[k]) begin
+      $display("[%0d] line %h (home slice %0d): %0d rounds of loads, an atomic, a store and a load from every chiplet, timeout %0d",
+               tb_cycle, lines[k], home_slice(lines[k]), rounds, timeout);
+    end
 
     // Issue stores over the bytes of the chiplet's own atomics
     for (int c = 0; c < NumChiplets; c++) begin
-      automatic int cc = c;
-      fork
-        for (int unsigned round = 0; round < rounds; round++) begin
-          sector_mask_t mask;
-          mask = sector_mask_t'(64'hff) << 16;
-          if ($urandom_range(1) == 0) mask = mask | (random_mask() & (sector_mask_t'(64'hff) << 24));
-          repeat ($urandom_range(4)) begin
+      foreach (lines[k]) begin
+        automatic int cc = c;
+        automatic line_t line = lines[k];
+        fork
+          for (int unsigned round = 0; round < rounds; round++) begin
+            sector_mask_t mask;
+            mask = sector_mask_t'(64'hff) << 16;
+            if ($urandom_range(1) == 0) mask = mask | (random_mask() & (sector_mask_t'(64'hff) << 24));
+            repeat ($urandom_range(4)) begin
+              list.push_back(issue(cc, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, $urandom_range(1)), '0, '0));
+            end
+            list.push_back(issue_add(cc, line, 16, 64'($urandom_range(1, 255))));
+            list.push_back(issue(cc, 0, OP_STORE, ($urandom_range(1) == 0) ? SCOPE_DEVICE : SCOPE_CHIPLET,
+                                 line_addr(line, 0), mask, random_data()));
             list.push_back(issue(cc, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, $urandom_range(1)), '0, '0));
+            idle($urandom_range(8));
           end
-          list.push_back(issue_add(cc, line, 16, 64'($urandom_range(1, 255))));
-          list.push_back(issue(cc, 0, OP_STORE, ($urandom_range(1) == 0) ? SCOPE_DEVICE : SCOPE_CHIPLET,
-                               line_addr(line, 0), mask, random_data()));
-          list.push_back(issue(cc, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line, $urandom_range(1)), '0, '0));
-          idle($urandom_range(8));
-        end
-      join_none
+        join_none
+      end
     end
     wait fork;
     foreach (list[i]) wait_txn(list[i]);
@@ -228,11 +239,12 @@
              list.size(), atomic_checks, model_checks);
     foreach (list[i]) if (list[i].error) tb_fail($sformatf("request %0d got error=1", i));
     if (deferred.num() != 0) tb_fail($sformatf("%0d lines still hold unchecked values", deferred.num()));
-    if (atomic_checks < rounds * NumChiplets) begin
-      tb_fail($sformatf("the model checked %0d atomics of %0d", atomic_checks, rounds * NumChiplets));
+    if (atomic_checks < rounds * NumChiplets * line_count) begin
+      tb_fail($sformatf("the model checked %0d atomics of %0d", atomic_checks,
+                        rounds * NumChiplets * line_count));
     end
     require_covers("ring_pact");
-    expect_checks(rounds * NumChiplets);
+    expect_checks(rounds * NumChiplets * line_count);
   endtask
 
   //--------------------------------------------------------------------------

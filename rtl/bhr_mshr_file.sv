@@ -121,31 +121,6 @@ module bhr_mshr_file
   typedef logic [TimeW-1:0] time_t;
   typedef logic [TargetAddrW-1:0] target_addr_t;
 
-  typedef struct packed {
-    logic      found;
-    mshr_idx_t idx;
-  } free_pick_t;
-
-  // Find the lowest set bit in a tree of two-way picks, one level per index bit
-  localparam int unsigned SearchW = 1 << MshrIdxW;
-
-  function automatic free_pick_t lowest_free(input mshr_mask_t mask);
-    logic [SearchW-1:0] found;
-    mshr_idx_t idx[SearchW];
-    found = '0;
-    found[NumMshrs-1:0] = mask;
-    for (int unsigned leaf = 0; leaf < SearchW; leaf++) begin
-      idx[leaf] = mshr_idx_t'(leaf);
-    end
-    for (int unsigned width = SearchW >> 1; width >= 1; width >>= 1) begin
-      for (int unsigned node = 0; node < width; node++) begin
-        idx[node]   = found[2*node] ? idx[2*node] : idx[2*node+1];
-        found[node] = found[2*node] || found[2*node+1];
-      end
-    end
-    return '{found: found[0], idx: idx[0]};
-  endfunction
-
   // Time base and random source
   time_t now_q;
   logic [LfsrW-1:0] lfsr;
@@ -186,8 +161,8 @@ module bhr_mshr_file
 
   // Free list
   mshr_mask_t free_taken;
-  free_pick_t free_kept_pick;
-  free_pick_t free_taken_pick;
+  mshr_pick_t free_kept_pick;
+  mshr_pick_t free_taken_pick;
   logic free_avail_q;
   mshr_idx_t free_idx_q;
 
@@ -374,8 +349,8 @@ module bhr_mshr_file
   // Free list: the lowest free entry, chosen a cycle ahead. Only the offered entry can be
   // allocated, so both outcomes are searched before the allocation is known and it only selects.
   assign free_taken = free_soon & ~(mshr_mask_t'(1) << free_idx_q);
-  assign free_kept_pick = lowest_free(free_soon);
-  assign free_taken_pick = lowest_free(free_taken);
+  assign free_kept_pick = lowest_mshr(free_soon);
+  assign free_taken_pick = lowest_mshr(free_taken);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -110,37 +110,12 @@ module bhr_mshr_send
 
   // Pick the first waiting entry above the last one loaded, else the lowest, so that every
   // waiting entry of a kind is loaded before another of that kind is loaded twice
-  typedef struct packed {
-    logic      found;
-    mshr_idx_t idx;
-  } pick_t;
-
-  localparam int unsigned SearchW = 1 << MshrIdxW;
-
-  // Find the lowest set bit in a tree of two-way picks, one level per index bit
-  function automatic pick_t lowest_set(input mshr_mask_t mask);
-    logic [SearchW-1:0] found;
-    mshr_idx_t idx[SearchW];
-    found = '0;
-    found[NumMshrs-1:0] = mask;
-    for (int unsigned leaf = 0; leaf < SearchW; leaf++) begin
-      idx[leaf] = mshr_idx_t'(leaf);
-    end
-    for (int unsigned width = SearchW >> 1; width >= 1; width >>= 1) begin
-      for (int unsigned node = 0; node < width; node++) begin
-        idx[node]   = found[2*node] ? idx[2*node] : idx[2*node+1];
-        found[node] = found[2*node] || found[2*node+1];
-      end
-    end
-    return '{found: found[0], idx: idx[0]};
-  endfunction
-
   mshr_mask_t above_q;
   mshr_mask_t sent_before_q;
   mshr_mask_t retry_req;
   mshr_mask_t send_set;
-  pick_t pick_above;
-  pick_t pick_any;
+  mshr_pick_t pick_above;
+  mshr_pick_t pick_any;
 
   // Retries, and new attempts after a hold lost the line, go ahead of first requests. Their
   // earlier request has already waited its turn, and an entry sends only a few before it
@@ -165,8 +140,8 @@ module bhr_mshr_send
   end
 
   assign send_set   = (retry_req != '0) ? retry_req : send_req_i;
-  assign pick_above = lowest_set(send_set & above_q);
-  assign pick_any   = lowest_set(send_set);
+  assign pick_above = lowest_mshr(send_set & above_q);
+  assign pick_any   = lowest_mshr(send_set);
   assign send_found = pick_any.found;
   assign send_pick  = pick_above.found ? pick_above.idx : pick_any.idx;
 

@@ -106,6 +106,31 @@ package bhr_pkg;
   typedef logic [TokenCntW-1:0] token_cnt_t;
   typedef logic [MshrIdxW-1:0] mshr_idx_t;
   typedef logic [NumMshrs-1:0] mshr_mask_t;
+
+  // MSHR index found by a pick
+  typedef struct packed {
+    logic      found;
+    mshr_idx_t idx;
+  } mshr_pick_t;
+
+  // Find the lowest set bit in a tree of two-way picks, one level per index bit
+  function automatic mshr_pick_t lowest_mshr(input mshr_mask_t mask);
+    localparam int unsigned SearchW = 1 << MshrIdxW;
+    logic [SearchW-1:0] found;
+    mshr_idx_t idx[SearchW];
+    found = '0;
+    found[NumMshrs-1:0] = mask;
+    for (int unsigned leaf = 0; leaf < SearchW; leaf++) begin
+      idx[leaf] = mshr_idx_t'(leaf);
+    end
+    for (int unsigned width = SearchW >> 1; width >= 1; width >>= 1) begin
+      for (int unsigned node = 0; node < width; node++) begin
+        idx[node]   = found[2*node] ? idx[2*node] : idx[2*node+1];
+        found[node] = found[2*node] || found[2*node+1];
+      end
+    end
+    return '{found: found[0], idx: idx[0]};
+  endfunction
   typedef logic [WcbIdxW-1:0] wcb_idx_t;
   typedef logic [WcbEntries-1:0] wcb_mask_t;
   typedef logic [XbarIdW-1:0] xbar_id_t;

@@ -203,6 +203,7 @@
               if (stress_recs[idx].quiet_before &&
                   stress_recs[idx].stall_at_offer == stress_recs[idx].stall_at_accept) begin
                 stress_side_checked++;
+                cover_hit("stress_side_checked");
                 if (latency > stress_side_worst) stress_side_worst = latency;
                 if (latency > StressSideLimit) begin
                   stress_fail("side path latency",
@@ -714,7 +715,6 @@
     if (AtomicsBuilt) check_atomic_kinds();
     $display("SUMMARY stress side path: %0d answers checked, worst %0d cycles, %0d skipped after backpressure",
              stress_side_checked, stress_side_worst, stress_side_skipped);
-    if (stress_side_checked != 0) cover_hit("stress_side_checked");
 
     // Check that the error line's home logged the read error
     if (stress_error_cycles != 0 && stat_read_errors != 0) begin

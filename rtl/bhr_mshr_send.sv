@@ -113,16 +113,28 @@ module bhr_mshr_send
   mshr_mask_t above_q;
   mshr_mask_t sent_before_q;
   mshr_mask_t retry_req;
+  mshr_mask_t first_req;
+  logic first_turn_q;
+  logic take_retry;
   mshr_mask_t send_set;
   mshr_pick_t pick_above;
   mshr_pick_t pick_any;
 
-  // Retries, and new attempts after a hold lost the line, go ahead of first requests. Their
-  // earlier request has already waited its turn, and an entry sends only a few before it
-  // escalates or is served, so first requests still move.
+  // Retries, and new attempts after a hold lost the line, go ahead of first requests, but a
+  // waiting first request takes every other load. Under a short timeout the retries alone can
+  // fill the register, and strict priority would leave a first request with no bound.
   always_comb begin
     for (int unsigned e = 0; e < NumMshrs; e++) begin
       retry_req[e] = send_req_i[e] && ((attempt_i[e] != '0) || sent_before_q[e]);
+    end
+    first_req = send_req_i & ~retry_req;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_turn_q <= 1'b0;
+    end else if (arb_send_o) begin
+      first_turn_q <= take_retry && (first_req != '0);
     end
   end
 
@@ -139,7 +151,8 @@ module bhr_mshr_send
     end
   end
 
-  assign send_set   = (retry_req != '0) ? retry_req : send_req_i;
+  assign take_retry = (retry_req != '0) && !(first_turn_q && (first_req != '0));
+  assign send_set   = take_retry ? retry_req : first_req;
   assign pick_above = lowest_mshr(send_set & above_q);
   assign pick_any   = lowest_mshr(send_set);
   assign send_found = pick_any.found;
@@ -212,6 +225,7 @@ module bhr_mshr_send
   // Checks
   `BHR_ASSERT(treq_stable, (treq_held && !treq_ready_i) |=> (treq_valid_q && $stable(treq_q)
                            && $stable(treq_idx_q)), clk_i, rst_ni)
+  `BHR_COVER(first_turn_over_retries, arb_send_o && !take_retry && (retry_req != '0), clk_i, rst_ni)
   `BHR_ASSERT(treq_dest_not_empty, !treq_valid_o || (treq_o.dest != '0), clk_i, rst_ni)
   `BHR_ASSERT(clean_is_allocation, !alloc_clean_i || (alloc_valid_i && !alloc_escalate_i), clk_i,
               rst_ni)

@@ -11,6 +11,8 @@ module bhr_ring_tb;
   localparam int unsigned QueueReply = 0;
   localparam int unsigned QueueHome = 1;
   localparam int unsigned QueueEvict = 2;
+  // Snoop ejection queue of each stop
+  localparam int unsigned SnoopQueueEntries = 4;
 
   // A crossing follows every odd slice on the clockwise ring
   function automatic int unsigned cw_stages(int unsigned slice);
@@ -69,6 +71,8 @@ module bhr_ring_tb;
   int unsigned         rsp_delivered;
   int unsigned         late_deliveries;
   int unsigned         late_snoops;
+  int unsigned         snoop_pairs_taken;
+  int unsigned         snoop_full_refusals;
   int unsigned         pairs_exhausted;
   int unsigned         next_uid;
 
@@ -581,6 +585,74 @@ module bhr_ring_tb;
       return $urandom_range(0, 99) < ready_pct;
     endfunction
 
+    // Model the snoop queue from the ring ports. A transient flit for this stop that leaves it
+    // with its bit still set was refused, which is allowed only when the snoops taken in that
+    // cycle used up the queue's room. A refused copy for this stop's home may have met a busy
+    // home queue instead, so only other stops' copies are checked.
+    int unsigned       snoop_count;
+    logic        [1:0] arrived_snoop;
+    logic        [1:0] arrived_home;
+    line_t             arrived_line  [2];
+    logic              arrived_ready;
+    logic              arrived_pop;
+
+    function automatic logic is_snoop_for_me(ring_req_t slot);
+      return slot.valid && slot.msg.dest[s] && (slot.msg.requester != slice_id_t'(s))
+             && (slot.msg.kind != REQ_PACT) && (slot.msg.kind != REQ_PDEACT);
+    endfunction
+
+    always @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        snoop_count   = 0;
+        arrived_snoop = '0;
+        arrived_ready = 1'b0;
+        arrived_pop   = 1'b0;
+      end else begin
+        ring_req_t out_slot[2];
+        logic [1:0] refused;
+        int unsigned taken;
+        int unsigned room;
+
+        // Judge the flits that arrived in the previous cycle
+        out_slot[0] = cw_req_out[s];
+        out_slot[1] = ccw_req_out[s];
+        refused = '0;
+        taken = 0;
+        for (int ring = 0; ring < 2; ring++) begin
+          if (arrived_snoop[ring]) begin
+            refused[ring] = out_slot[ring].valid && out_slot[ring].msg.dest[s]
+                            && (out_slot[ring].msg.line == arrived_line[ring]);
+            if (!refused[ring]) taken++;
+          end
+        end
+        room = SnoopQueueEntries - snoop_count + (arrived_ready ? 1 : 0);
+        for (int ring = 0; ring < 2; ring++) begin
+          if (refused[ring] && !arrived_home[ring]) begin
+            if (taken < room) begin
+              fail($sformatf("slice %0d: snoop uid %0d refused with %0d of %0d queue places free",
+                             s, uid_of(arrived_line[ring]), room - taken, room));
+            end else begin
+              snoop_full_refusals++;
+            end
+          end
+        end
+        if (taken == 2) snoop_pairs_taken++;
+        snoop_count = snoop_count + taken - (arrived_pop ? 1 : 0);
+        if (snoop_count > SnoopQueueEntries) begin
+          fail($sformatf("slice %0d: snoop queue holds %0d", s, snoop_count));
+        end
+
+        // Note this cycle's arrivals
+        arrived_snoop = {is_snoop_for_me(ccw_req_in[s]), is_snoop_for_me(cw_req_in[s])};
+        arrived_home[0] = home_slice(cw_req_in[s].msg.line) == slice_id_t'(s);
+        arrived_home[1] = home_slice(ccw_req_in[s].msg.line) == slice_id_t'(s);
+        arrived_line[0] = cw_req_in[s].msg.line;
+        arrived_line[1] = ccw_req_in[s].msg.line;
+        arrived_ready = snp_ready;
+        arrived_pop = snp_valid && snp_ready;
+      end
+    end
+
     // Check the local ports in reset, where memory ready may still be high
     always @(posedge clk) begin
       if (!rst_n && (treq_ready || preq_ready || crsv_ready || hrsv_ready || evq_rsv_ready)) begin
@@ -894,6 +966,8 @@ module bhr_ring_tb;
     rsp_delivered = 0;
     late_deliveries = 0;
     late_snoops = 0;
+    snoop_pairs_taken = 0;
+    snoop_full_refusals = 0;
     pairs_exhausted = 0;
     starve_max_wait = 0;
     starve_count = 0;
@@ -1031,8 +1105,10 @@ module bhr_ring_tb;
     if ((test_name == "full") && (pairs_exhausted == 0)) fail("no source ran out of credits");
     if (test_name == "snoops") begin
       $display("snoop copies that went round at a stop other than the home: %0d", late_snoops);
+      $display("snoops refused at a full queue: %0d, cycles with two snoops taken at one stop: %0d",
+               snoop_full_refusals, snoop_pairs_taken);
       if (req_delivered < 1000) fail("too few requests delivered");
-      if (late_snoops != 0) fail("a snoop went round although its stop's snoop queue had room");
+      if (snoop_pairs_taken == 0) fail("no stop took two snoops in one cycle");
     end
     if (test_name == "starve") begin
       $display("slice 0: %0d persistent messages, worst injection wait %0d cycles (bound %0d)",

@@ -321,6 +321,7 @@
 
   task automatic test_axi_errors();
     line_t line_a;
+    line_t line_b;
     line_t line_c;
     bhr_tb_txn t;
     bhr_tb_txn list[$];
@@ -348,6 +349,15 @@
     t = issue(1, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line_a, 1), '0, '0);
     wait_txn(t);
     if (t.error) tb_fail("second load after a single read error still got error=1");
+
+    // Read error at slice 0, whose interrupt output the cover property watches
+    line_b = find_line(0, -1, 64'h50800);
+    rd_err_left[line_b] = 1;
+    $display("[%0d] read error on line %h (home slice 0)", tb_cycle, line_b);
+    t = issue(0, 0, OP_LOAD, SCOPE_CHIPLET, line_addr(line_b, 0), '0, '0);
+    wait_txn(t);
+    if (!t.error) tb_fail("load of a line homed at slice 0 whose memory read failed got error=0");
+    check_irq(0, 4'b0001, "a read error");
 
     // Buffered chiplet store on a line whose read fails, then a device release
     line_c = find_line(5, -1, 64'h51000);

@@ -16,10 +16,11 @@
   // A side-path request is answered within this many cycles of acceptance
   localparam longint StressSideLimit = 4;
 
-  // The port may stay closed while any line of its slice is at the parking limit. With no line
-  // holding as many open requests as the limit and no response held back for
-  // StressQuietWindow cycles, a presented request is taken within StressAcceptLimit cycles,
-  // because six requests at most are ahead of it and the pipeline takes one in every 4 cycles.
+  // The port may stay closed while any line of its slice is at the parking limit, while a
+  // second device release is open, or while the replay queue may be full. Otherwise, with no
+  // response held back for StressQuietWindow cycles, a presented request is taken within
+  // StressAcceptLimit cycles, because six requests at most are ahead of it and the pipeline
+  // takes one in every 4 cycles.
   localparam longint StressAcceptLimit = 32;
   localparam longint StressQuietWindow = 128;
 
@@ -117,6 +118,14 @@
     return count;
   endfunction
 
+  // Open requests that may wait in the replay queue
+  function automatic int open_line_requests(int s);
+    int count;
+    count = 0;
+    foreach (stress_line_open[s][line]) count += stress_line_open[s][line];
+    return count;
+  endfunction
+
   function automatic string rec_text(stress_rec_t r);
     return $sformatf("%s of line %h at slice %0d (id %0d, accepted %0d, offered %0d)",
                      op_name(r.op, r.scope), r.line, r.slice, r.id, r.accepted, r.offered);
@@ -172,7 +181,12 @@
                                       stall: stress_stall[s]});
             end
           end
-          if (stress_crowded[s] != 0) stress_free_since[s] = longint'(tb_cycle) + 1;
+          // The interface also lets the port close while a device release waits for the
+          // stores of the one before it, and while the replay queue may be full
+          if (stress_crowded[s] != 0 || open_device_releases(s) >= 2 ||
+              open_line_requests(s) >= int'(ParkEntries)) begin
+            stress_free_since[s] = longint'(tb_cycle) + 1;
+          end
           if (!stress_held_failed[s] &&
               longint'(tb_cycle) - stress_free_since[s] >= StressAcceptLimit &&
               stress_free_since[s] - stress_last_stall[s] > StressQuietWindow) begin

@@ -9,11 +9,13 @@
   // until the home writes the line or sends its tokens on, for at most this long
   localparam longint HomeQueueBound = 300;
 
-  // Request bound of the token protocol specification: admission, a ring lap, a hand-off, a
-  // persistent request, the transient phase and one round of an MSHR
+  // Request bound of the token protocol specification: admission, a ring lap, the ring stop's
+  // injection wait, a hand-off, a persistent request, the transient phase and one round of an
+  // MSHR
   localparam longint AdmitBound = 32;
   localparam longint RingLap = longint'(NumSlices - NumChiplets) + longint'(NumChiplets) * (D2dStages + 1);
-  localparam longint RetryIssue = 4;
+  localparam longint InjectWait = 8 + longint'(NumSlices - 1) + RingLap;
+  localparam longint SendWait = 2 * longint'(NumMshrs) * InjectWait;
   localparam longint DefaultBackoffMask = 31;
   localparam logic [ApbAddrW-1:0] TimeoutAddr = 12'h00C;
   localparam logic [ApbAddrW-1:0] BackoffAddr = 12'h010;
@@ -34,9 +36,9 @@
     longint persistent;
     longint transient;
     longint round;
-    handoff = 3 * RingLap + memory_latency_max + 2 * longint'(HoldPasses);
+    handoff = 3 * RingLap + memory_latency_max + 6 * longint'(HoldPasses);
     persistent = longint'(NumChiplets) * handoff;
-    transient = longint'(MaxRetries + 1) * (reg_timeout_max + RetryIssue) +
+    transient = longint'(MaxRetries + 1) * (reg_timeout_max + SendWait) +
         longint'(MaxRetries) * reg_backoff_max + memory_latency_max + RingLap;
     round = transient + longint'(NumMshrs) * persistent;
     return AdmitBound + 2 * round;

@@ -110,7 +110,9 @@ module bhr_mshr_send
 
   // Pick the first waiting entry above the last one loaded, else the lowest, so that every
   // waiting entry of a kind is loaded before another of that kind is loaded twice
-  mshr_mask_t above_q;
+  mshr_mask_t above_retry_q;
+  mshr_mask_t above_first_q;
+  mshr_mask_t above;
   mshr_mask_t sent_before_q;
   mshr_mask_t retry_req;
   mshr_mask_t first_req;
@@ -143,7 +145,7 @@ module bhr_mshr_send
       sent_before_q <= '0;
     end else begin
       if (alloc_valid_i) begin
-        sent_before_q[alloc_idx_i] <= alloc_done_o;
+        sent_before_q[alloc_idx_i] <= alloc_done_o || alloc_escalate_i;
       end
       if (sent_o) begin
         sent_before_q[sent_idx_o] <= 1'b1;
@@ -153,17 +155,24 @@ module bhr_mshr_send
 
   assign take_retry = (retry_req != '0) && !(first_turn_q && (first_req != '0));
   assign send_set   = take_retry ? retry_req : first_req;
-  assign pick_above = lowest_mshr(send_set & above_q);
+  assign above      = take_retry ? above_retry_q : above_first_q;
+  assign pick_above = lowest_mshr(send_set & above);
   assign pick_any   = lowest_mshr(send_set);
   assign send_found = pick_any.found;
   assign send_pick  = pick_above.found ? pick_above.idx : pick_any.idx;
 
+  // Keep one rotation for each kind, so that loads of one kind never restart the other's
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      above_q <= '0;
+      above_retry_q <= '0;
+      above_first_q <= '0;
     end else if (arb_send_o) begin
       for (int unsigned e = 0; e < NumMshrs; e++) begin
-        above_q[e] <= (mshr_idx_t'(e) > send_pick);
+        if (take_retry) begin
+          above_retry_q[e] <= (mshr_idx_t'(e) > send_pick);
+        end else begin
+          above_first_q[e] <= (mshr_idx_t'(e) > send_pick);
+        end
       end
     end
   end
@@ -181,12 +190,12 @@ module bhr_mshr_send
   assign treq_held = treq_valid_q && sending_i[treq_idx_q];
 
   // A clean miss goes to the ring stop in its allocation cycle when the request register is
-  // empty, and is loaded only if not taken. It takes a register being freed only when no other
-  // entry waits, so it never overtakes one. Any other allocation waits for the arbiter, to keep
+  // empty, and is loaded only if not taken. It goes only when no other entry waits, so it never
+  // overtakes one. Any other allocation waits for the arbiter, to keep
   // the pipeline's full decision off the request register.
   assign treq_load_ok = (!treq_held || treq_ready_i) && mem_ready_i;
-  assign fast_send_o = alloc_clean_i && mem_ready_i && (!treq_held || (treq_ready_i && !send_found));
-  assign direct = alloc_clean_i && !treq_held && mem_ready_i;
+  assign fast_send_o = alloc_clean_i && mem_ready_i && !send_found && (!treq_held || treq_ready_i);
+  assign direct = alloc_clean_i && !treq_held && mem_ready_i && !send_found;
   assign arb_send_o = !fast_send_o && treq_load_ok && send_found;
   assign arb_idx_o = send_pick;
 

@@ -462,13 +462,20 @@ Parking and the port
 --------------------
 
 A load to a line whose MSHR exists joins its targets. A store or atomic to a
-line that has an MSHR parks, whether or not the MSHR has targets, and every
-request to a line with a parked request parks behind it. A parked request
-wakes when its blocking condition clears. When an MSHR retires with requests
-still parked on its line, the oldest is reissued and allocates an MSHR that
-goes straight to the persistent slot, without a new transient phase.
-Together with the hold, this serves every request accepted for a line within
-two rounds.
+line that has an MSHR parks, whether or not the MSHR has targets. A new
+request parks behind any parked request of its line, including one that
+parked in the pass just ahead of it.
+
+The parked requests of a line leave the park list in the order in which they
+parked. A parked request is replayed when its blocking condition clears, and
+the oldest ready request of a line is replayed first. A replay stays parked
+while any request of its line that parked before it is still parked, so of the
+parked requests of a line only the oldest can be performed. When an MSHR
+retires with requests still parked on its line, the oldest is replayed. If it
+needs an MSHR, the one it allocates goes straight to the persistent slot,
+without a new transient phase, and the line's other parked requests wait on
+it. Together with the hold, this serves every request accepted for a line
+within two rounds.
 
 To keep that bound, a line has at most 8 targets and 4 parked requests. The
 port does not accept a further request for a line while the requests for it

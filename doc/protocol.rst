@@ -374,12 +374,14 @@ default 96 cycles). On timeout it waits a random 0 to 31 cycles from the LFSR,
 masked by the backoff register, and retries with a broadcast. After the
 second retry times out, the MSHR asks for the slice's persistent slot.
 
-During the first attempt only, ``RSP_MEMWAIT`` holds the timer until memory's
-reply (``RSP_TOK`` with ``memory`` set, or ``RSP_MEMDONE``) arrives. A
-``RSP_MEMWAIT`` that arrives in a later attempt, or with no MSHR for the line,
-is dropped. A ``RSP_MEMWAIT`` left over from an earlier MSHR for the same line
-holds the new MSHR's first attempt until the reply that follows it, which is
-bounded by the home's response order.
+``RSP_MEMWAIT`` holds the timer, keeping the time left, while the MSHR waits
+out attempt 0. That is the first attempt of the MSHR and of every new
+transient phase after a hold. The timer runs on when ``RSP_MEMDONE`` arrives
+or a pass changes the tokens that the slice holds for the line, which memory's
+``RSP_TOK`` always does. At any other time, and with no MSHR for the line,
+``RSP_MEMWAIT`` is dropped. One left over from an earlier MSHR or transient
+phase for the same line holds attempt 0 until the reply that follows it, which
+is bounded by the home's response order.
 
 The first attempt can go to the predictor's destination set (the predicted
 holder and the home) when the predictor has a confident entry. Retries always

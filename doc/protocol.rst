@@ -463,10 +463,12 @@ write, so the hold has every token when it drains the stores.
 Parking and the port
 --------------------
 
-A load to a line whose MSHR exists joins its targets. A store or atomic to a
-line that has an MSHR parks, whether or not the MSHR has targets. A new
-request parks behind any parked request of its line, including one that
-parked in the pass just ahead of it.
+A load to a line whose MSHR exists joins its targets. The load parks instead
+when the MSHR already has ``TargetsPerMshr`` targets or is in its hold, which
+counts from the pass that meets its need or reports its read error. A store
+or atomic to a line that has an MSHR parks, whether or not the MSHR has
+targets. A new request parks behind any parked request of its line, including
+one that parked in the pass just ahead of it.
 
 The parked requests of a line leave the park list in the order in which they
 parked. A parked request is replayed when its blocking condition clears, and

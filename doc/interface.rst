@@ -192,10 +192,12 @@ A request is malformed when ``op`` is not one of the five operations, ``scope`` 
 is misaligned or names an unknown operation, or an atomic finds atomics not built or disabled
 in ``CTRL``. It gets an error response and has no other effect.
 
-A change to ``CTRL`` applies to the requests that the slice decides after the write. An atomic
-accepted while ``CTRL[0]`` is set that has not been performed when ``CTRL[0]`` is cleared is
-either performed or answered with an error and no other effect. An MSHR allocated before a
-write that clears ``CTRL[1]`` keeps the destination of its first attempt.
+A write to ``CTRL`` takes effect in the cycle after its APB access. An atomic accepted while
+``CTRL[0]`` is set that has not been performed when ``CTRL[0]`` is cleared is either performed
+or answered with an error and no other effect. ``CTRL[1]`` is read when the pipeline looks up a
+miss, one cycle before it allocates the MSHR, and the MSHR keeps the destination chosen then for
+its first attempt. A miss allocated in the cycle right after the write therefore still follows
+the old setting.
 
 Routing rules for the crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

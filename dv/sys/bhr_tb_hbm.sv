@@ -139,7 +139,7 @@ module bhr_tb_hbm
     end
     rd.id = arid_i[port];
     rd.line = line;
-    rd.due = tb_cycle + Latency - 1;
+    rd.due = tb_cycle + ((hbm_read_latency != 0) ? hbm_read_latency : Latency) - 1;
     rd.beat = 0;
     stat_reads++;
     if (rd_err_all || (rd_err_left.exists(line) && rd_err_left[line] != 0)) begin
@@ -147,10 +147,11 @@ module bhr_tb_hbm
         rd_err_left[line]--;
       end
       stat_read_errors++;
-      $display("[%0d] hbm%0d: read of line %h answered with SLVERR", tb_cycle, Chiplet, line);
+      rd.resp = rd_err_decode ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+      $display("[%0d] hbm%0d: read of line %h answered with %s", tb_cycle, Chiplet, line,
+               rd.resp.name());
       bhr_model_taint_line(longint'(line));
       line_tainted[line] = 1'b1;
-      rd.resp = AXI_RESP_SLVERR;
       rd.data = '0;
       rd.user = '0;
     end else begin

@@ -189,8 +189,8 @@ pipeline, parked behind a miss or buffered. With no such store, the release is a
 read error.
 
 A request is malformed when ``op`` is not one of the five operations, ``scope`` is 3, an atomic
-is misaligned or names an unknown operation, or an atomic finds atomics not built or disabled
-in ``CTRL``. It gets an error response and has no other effect.
+is misaligned or names an unknown operation, or an atomic is accepted while atomics are not
+built or ``CTRL[0]`` is clear. It gets an error response and has no other effect.
 
 A write to ``CTRL`` takes effect in the cycle after its APB access. An atomic accepted while
 ``CTRL[0]`` is set that has not been performed when ``CTRL[0]`` is cleared is either performed

@@ -482,9 +482,11 @@ it. Together with the hold, this serves every request accepted for a line
 within two rounds.
 
 To keep that bound, a line has at most 8 targets and 4 parked requests. The
-port does not accept a further request for a line while the requests for it
-that may still park (parked, in the input queue and in the pipeline ahead of
-P2) fill the 4 parking slots.
+count of a line is its parked requests, including one that parks at P2, and
+its requests that the port has accepted and that have not reached P2 (in the
+input register, the input queue or P1). While the count is 4 for any line,
+the port accepts no request at all. Only an accepted request can take its
+line to the limit, so the port watches one line at a time.
 
 Request bound
 -------------

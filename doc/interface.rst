@@ -530,7 +530,8 @@ The following rules say where the remaining events are taken.
    * - ``CNT_REQ_FIRST``, ``CNT_REQ_RETRY``
      - The ring stop accepts the request. A broadcast counts once. Only the first request of
        an MSHR is a first attempt. A new attempt after the line's permission was lost in a hold
-       counts as a retry.
+       counts as a retry, and so does every transient request of an MSHR that started as a
+       persistent request.
    * - ``CNT_PERSIST_ACT``
      - The ring stop accepts the ``REQ_PACT``.
    * - ``CNT_PERSIST_FWD``

@@ -374,6 +374,16 @@ default 96 cycles). On timeout it waits a random 0 to 31 cycles from the LFSR,
 masked by the backoff register, and retries with a broadcast. After the
 second retry times out, the MSHR asks for the slice's persistent slot.
 
+Transient requests leave the MSHR file one at a time through a request
+register, which the ring stop empties. Retries, and new attempts of an MSHR
+that has already sent a request, are loaded ahead of first requests. Within
+each group the register takes the first waiting MSHR above the one it loaded
+last, wrapping round. A clean miss goes to the ring stop in its allocation
+cycle when the register is empty, and is loaded if the ring stop does not
+take it. It is also loaded into a register that the ring stop empties in that
+cycle when no other MSHR waits. The timer starts when the ring stop takes the
+request.
+
 ``RSP_MEMWAIT`` holds the timer, keeping the time left, while the MSHR waits
 out attempt 0. That is the first attempt of the MSHR and of every new
 transient phase after a hold. The timer runs on when ``RSP_MEMDONE`` arrives
@@ -531,17 +541,24 @@ following quantities.
    * - ``L``
      - one lap of a ring, one cycle per on-die hop and 8 per crossing
      - 36
+   * - ``a``
+     - longest time a transient request waits in the request register for
+       the ring stop, which depends on ring traffic
+     - 1 on an idle ring
 
 The bound is built from five steps.
 
 1. Admission. At most 6 requests are ahead of a new one in the input queue,
    and the pipeline takes a crossbar request at least once in every 4 cycles,
    so a request reaches P2 within ``A`` = 32 cycles.
-2. Transient phase. The first attempt waits ``t`` cycles, held by
-   ``RSP_MEMWAIT`` for at most the ``M + L`` cycles until memory's reply
-   arrives. Each of the ``r`` retries waits up to ``b`` cycles of backoff, 4
-   cycles to reach the ring and ``t`` cycles of timeout, so
-   ``E = (r + 1)(t + 4) + r b + M + L``.
+2. Transient phase. A retry waits for at most ``N - 1`` other requests to pass
+   through the request register, so the ring stop takes it within ``S = N a``
+   cycles. A first request is loaded only while no retry waits, so its wait
+   ``S1`` depends on the retries of the other MSHRs and has no fixed bound.
+   The first attempt then waits ``t`` cycles, held by ``RSP_MEMWAIT`` for at
+   most the ``M + L`` cycles until memory's reply arrives. Each of the ``r``
+   retries waits up to ``b`` cycles of backoff, ``S`` cycles for the ring stop
+   and ``t`` cycles of timeout, so ``E = S1 + (r + 1) t + r (b + S) + M + L``.
 3. Hand-off. A winner collects every token within ``2L + M`` (its
    ``REQ_PACT`` reaches each holder within ``L``, their tokens come back
    within ``L``, and memory's come back within ``M + L`` of the home's
@@ -563,13 +580,13 @@ The bound is built from five steps.
    served as above, and each buffered entry drains in the hold of its own
    MSHR's round.
 
-The bound for any request is then ``B = A + 2R``. With the registers at reset
-and ``M`` = 150, ``E`` = 548, ``h`` = 286, ``P`` = 1,144 and
-``B`` = 147,560 cycles. The term ``N P``, the queue for the slice's
-persistent slot, dominates. It matters only when many MSHRs of one slice
-escalate on lines that other chiplets contend for. The hammer target of
-2,000 cycles is a separate figure for the hammer traffic, where a slice has
-at most 2 lines in its persistent queue.
+The bound for any request is then ``B = A + 2R``. With the registers at reset,
+``M`` = 150, ``a`` = 1 and no retry ahead of a first request (``S1 = S``),
+``E`` = 728, ``h`` = 286, ``P`` = 1,144 and ``B`` = 147,920 cycles. The term
+``N P``, the queue for the slice's persistent slot, dominates. It matters only
+when many MSHRs of one slice escalate on lines that other chiplets contend
+for. The hammer target of 2,000 cycles is a separate figure for the hammer
+traffic, where a slice has at most 2 lines in its persistent queue.
 
 A request that waits for a free MSHR, or for a way of its set that no MSHR
 holds, is replayed when any MSHR retires. Such a replay is not ordered

@@ -460,6 +460,12 @@ order:
 3. the drain of the line's write-combining entry, last, so stores merged
    during the hold drain while every token is still present.
 
+One hold sequencer serves the MSHRs of a slice, one line at a time, and
+takes waiting MSHRs in rotation. A persistent request goes first, and after it
+an MSHR in a retry attempt or with a write need, unless the hold just ended
+was itself taken first. The sequencer takes the next MSHR in the cycle it
+decides the last one.
+
 A request that lacks a resource on its pass (response slot, buffer entry)
 stays where it is, and so does every request behind it. When the hold ends,
 a persistent requester sends ``REQ_PDEACT``. The MSHR retires if no target is
@@ -562,9 +568,9 @@ The bound is built from five steps.
 3. Hand-off. A winner collects every token within ``2L + M`` (its
    ``REQ_PACT`` reaches each holder within ``L``, their tokens come back
    within ``L``, and memory's come back within ``M + L`` of the home's
-   take), holds the line for ``H`` passes of at most 2 cycles each, and its
-   ``REQ_PDEACT`` reaches every slice within ``L``, so
-   ``h = 3L + M + 2H``.
+   take). Its hold starts after at most two other holds, and each hold
+   lasts at most ``H`` passes of at most 2 cycles each. Its ``REQ_PDEACT``
+   reaches every slice within ``L``, so ``h = 3L + M + 6H``.
 4. Persistent request. Because of marking, at most ``C - 1`` other
    persistent requests for the line complete ahead of it, so it completes
    within ``P = C h`` of its activation. A slice runs one persistent request
@@ -582,7 +588,7 @@ The bound is built from five steps.
 
 The bound for any request is then ``B = A + 2R``. With the registers at reset,
 ``M`` = 150, ``a`` = 1 and no retry ahead of a first request (``S1 = S``),
-``E`` = 728, ``h`` = 286, ``P`` = 1,144 and ``B`` = 147,920 cycles. The term
+``E`` = 728, ``h`` = 342, ``P`` = 1,368 and ``B`` = 176,592 cycles. The term
 ``N P``, the queue for the slice's persistent slot, dominates. It matters only
 when many MSHRs of one slice escalate on lines that other chiplets contend
 for. The hammer target of 2,000 cycles is a separate figure for the hammer

@@ -381,8 +381,9 @@ each group the register takes the first waiting MSHR above the one it loaded
 last, wrapping round. A clean miss goes to the ring stop in its allocation
 cycle when the register is empty, and is loaded if the ring stop does not
 take it. It is also loaded into a register that the ring stop empties in that
-cycle when no other MSHR waits. The timer starts when the ring stop takes the
-request.
+cycle when no other MSHR waits. A loaded request is withdrawn when its MSHR
+leaves the send phase before the ring stop takes it, for example because its
+need was met. The timer starts when the ring stop takes the request.
 
 ``RSP_MEMWAIT`` holds the timer, keeping the time left, while the MSHR waits
 out attempt 0. That is the first attempt of the MSHR and of every new

@@ -243,10 +243,10 @@ lines are performed in any order, apart from what a device-scope release promise
 
 A slice accepts at most 8 loads waiting on one missing line and 4 further requests parked
 behind them, so no request waits for more than two rounds of the line's hand-off. The port
-counts the requests of a line that are parked or accepted and not yet decided by the pipeline.
-While that count is 4 for any line, ``xbar_req_ready_o`` is low for every request, whatever its
-line. The port can therefore also close for a few cycles while 4 requests of one line wait to
-enter the pipeline.
+counts the requests of a line that are parked, and those accepted that the pipeline has not yet
+decided. While that count is 4 for any line, ``xbar_req_ready_o`` is low for every request,
+whatever its line. The port can therefore also close for a few cycles while 4 requests of one
+line wait to enter the pipeline.
 
 Rings
 -----

@@ -561,11 +561,12 @@ The bound is built from five steps.
 2. Transient phase. A retry waits for at most ``N - 1`` other requests to pass
    through the request register, so the ring stop takes it within ``S = N a``
    cycles. A first request is loaded only while no retry waits, so its wait
-   ``S1`` depends on the retries of the other MSHRs and has no fixed bound.
-   The first attempt then waits ``t`` cycles, held by ``RSP_MEMWAIT`` for at
-   most the ``M + L`` cycles until memory's reply arrives. Each of the ``r``
-   retries waits up to ``b`` cycles of backoff, ``S`` cycles for the ring stop
-   and ``t`` cycles of timeout, so ``E = S1 + (r + 1) t + r (b + S) + M + L``.
+   ``S1`` depends on the retries of the other MSHRs. The send order gives it
+   no fixed bound, and the request bound takes it as given. The first attempt
+   then waits ``t`` cycles, held by ``RSP_MEMWAIT`` for at most the ``M + L``
+   cycles until memory's reply arrives. Each of the ``r`` retries waits up to
+   ``b`` cycles of backoff, ``S`` cycles for the ring stop and ``t`` cycles of
+   timeout, so ``E = S1 + (r + 1) t + r (b + S) + M + L``.
 3. Hand-off. A winner collects every token within ``2L + M`` (its
    ``REQ_PACT`` reaches each holder within ``L``, their tokens come back
    within ``L``, and memory's come back within ``M + L`` of the home's

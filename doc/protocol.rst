@@ -555,9 +555,10 @@ following quantities.
 
 The bound is built from five steps.
 
-1. Admission. At most 6 requests are ahead of a new one in the input queue,
-   and the pipeline takes a crossbar request at least once in every 4 cycles,
-   so a request reaches P2 within ``A`` = 32 cycles.
+1. Admission. At most 6 requests are ahead of a new one in the input
+   register and the input queue, and the pipeline takes a crossbar request at
+   least once in every 4 cycles, so a request reaches P2 within ``A`` = 32
+   cycles.
 2. Transient phase. A retry waits for at most ``N - 1`` other requests to pass
    through the request register, so the ring stop takes it within ``S = N a``
    cycles. A first request is loaded only while no retry waits, so its wait

@@ -376,14 +376,15 @@ second retry times out, the MSHR asks for the slice's persistent slot.
 
 Transient requests leave the MSHR file one at a time through a request
 register, which the ring stop empties. Retries, and new attempts of an MSHR
-that has already sent a request, are loaded ahead of first requests. Within
-each group the register takes the first waiting MSHR above the one it loaded
-last, wrapping round. A clean miss goes to the ring stop in its allocation
-cycle when the register is empty, and is loaded if the ring stop does not
-take it. It is also loaded into a register that the ring stop empties in that
-cycle when no other MSHR waits. A loaded request is withdrawn when its MSHR
-leaves the send phase before the ring stop takes it, for example because its
-need was met. The timer starts when the ring stop takes the request.
+that has already sent a request, are loaded ahead of first requests, except
+that a waiting first request takes the load after each retry. Within each
+group the register takes the first waiting MSHR above the one it loaded last,
+wrapping round. A clean miss goes to the ring stop in its allocation cycle
+when the register is empty, and is loaded if the ring stop does not take it.
+It is also loaded into a register that the ring stop empties in that cycle
+when no other MSHR waits. A loaded request is withdrawn when its MSHR leaves
+the send phase before the ring stop takes it, for example because its need was
+met. The timer starts when the ring stop takes the request.
 
 ``RSP_MEMWAIT`` holds the timer, keeping the time left, while the MSHR waits
 out attempt 0. That is the first attempt of the MSHR and of every new
@@ -559,15 +560,14 @@ The bound is built from five steps.
    register and the input queue, and the pipeline takes a crossbar request at
    least once in every 4 cycles, so a request reaches P2 within ``A`` = 32
    cycles.
-2. Transient phase. A retry waits for at most ``N - 1`` other requests to pass
-   through the request register, so the ring stop takes it within ``S = N a``
-   cycles. A first request is loaded only while no retry waits, so its wait
-   ``S1`` depends on the retries of the other MSHRs. The send order gives it
-   no fixed bound, and the request bound takes it as given. The first attempt
-   then waits ``t`` cycles, held by ``RSP_MEMWAIT`` for at most the ``M + L``
-   cycles until memory's reply arrives. Each of the ``r`` retries waits up to
-   ``b`` cycles of backoff, ``S`` cycles for the ring stop and ``t`` cycles of
-   timeout, so ``E = S1 + (r + 1) t + r (b + S) + M + L``.
+2. Transient phase. A waiting first request takes every other load of the
+   request register, and each group is loaded in rotation, so a request waits
+   for at most ``2N - 1`` other loads and the ring stop takes it within
+   ``S = 2N a`` cycles. The first attempt then waits ``t`` cycles, held by
+   ``RSP_MEMWAIT`` for at most the ``M + L`` cycles until memory's reply
+   arrives. Each of the ``r`` retries waits up to ``b`` cycles of backoff,
+   ``S`` cycles for the ring stop and ``t`` cycles of timeout, so
+   ``E = (r + 1)(S + t) + r b + M + L``.
 3. Hand-off. A winner collects every token within ``2L + M`` (its
    ``REQ_PACT`` reaches each holder within ``L``, their tokens come back
    within ``L``, and memory's come back within ``M + L`` of the home's
@@ -590,12 +590,12 @@ The bound is built from five steps.
    MSHR's round.
 
 The bound for any request is then ``B = A + 2R``. With the registers at reset,
-``M`` = 150, ``a`` = 1 and no retry ahead of a first request (``S1 = S``),
-``E`` = 728, ``h`` = 342, ``P`` = 1,368 and ``B`` = 176,592 cycles. The term
-``N P``, the queue for the slice's persistent slot, dominates. It matters only
-when many MSHRs of one slice escalate on lines that other chiplets contend
-for. The hammer target of 2,000 cycles is a separate figure for the hammer
-traffic, where a slice has at most 2 lines in its persistent queue.
+``M`` = 150 and ``a`` = 1, ``E`` = 920, ``h`` = 342, ``P`` = 1,368 and
+``B`` = 176,976 cycles. The term ``N P``, the queue for the slice's persistent
+slot, dominates. It matters only when many MSHRs of one slice escalate on
+lines that other chiplets contend for. The hammer target of 2,000 cycles is a
+separate figure for the hammer traffic, where a slice has at most 2 lines in
+its persistent queue.
 
 A request that waits for a free MSHR, or for a way of its set that no MSHR
 holds, is replayed when any MSHR retires. Such a replay is not ordered

@@ -246,7 +246,10 @@ behind them, so no request waits for more than two rounds of the line's hand-off
 counts the requests of a line that are parked, and those accepted that the pipeline has not yet
 decided. While that count is 4 for any line, ``xbar_req_ready_o`` is low for every request,
 whatever its line. The port can therefore also close for a few cycles while 4 requests of one
-line wait to enter the pipeline.
+line wait to enter the pipeline. It also closes while its input register, its queue toward the
+pipeline or its queue of side-path answers is full, and while a device release waits for the
+stores accepted before an earlier device release that is still open. The queue toward the
+pipeline fills while the replay queue (16 entries) is full.
 
 Rings
 -----

@@ -378,11 +378,11 @@ Transient requests leave the MSHR file one at a time through a request
 register, which the ring stop empties. Retries, and new attempts of an MSHR
 that has already sent a request, are loaded ahead of first requests, except
 that a waiting first request takes the load after each retry. Within each
-group the register takes the first waiting MSHR above the one it loaded last,
-wrapping round. A clean miss goes to the ring stop in its allocation cycle
-when the register is empty, and is loaded if the ring stop does not take it.
-It is also loaded into a register that the ring stop empties in that cycle
-when no other MSHR waits. A loaded request is withdrawn when its MSHR leaves
+group the register takes the first waiting MSHR above the one of that group it
+loaded last, wrapping round. A clean miss goes to the ring stop in its allocation cycle
+when the register is empty and no other MSHR waits, and is loaded if the ring
+stop does not take it. It is also loaded into a register that the ring stop
+empties in that cycle when no other MSHR waits. A loaded request is withdrawn when its MSHR leaves
 the send phase before the ring stop takes it, for example because its need was
 met. The timer starts when the ring stop takes the request.
 
@@ -552,7 +552,7 @@ following quantities.
    * - ``a``
      - longest time a transient request waits in the request register for
        the ring stop, which depends on ring traffic
-     - 1 on an idle ring
+     - 1 on an idle ring, 51 in the testbench's check
 
 The bound is built from five steps.
 
@@ -571,9 +571,12 @@ The bound is built from five steps.
 3. Hand-off. A winner collects every token within ``2L + M`` (its
    ``REQ_PACT`` reaches each holder within ``L``, their tokens come back
    within ``L``, and memory's come back within ``M + L`` of the home's
-   take). Its hold starts after at most two other holds, and each hold
-   lasts at most ``H`` passes of at most 2 cycles each. Its ``REQ_PDEACT``
-   reaches every slice within ``L``, so ``h = 3L + M + 6H``.
+   take). Its hold starts after at most two other holds. A hold pass takes
+   at least 3 cycles and longer behind a read-merge-write or ring responses,
+   and no derivation bounds it, so the bound takes 8 cycles a pass and a hold
+   of at most ``8(H + 1)`` cycles from its pick, which an assertion of the
+   hold sequencer checks in every simulation. Its ``REQ_PDEACT`` reaches
+   every slice within ``L``, so ``h = 3L + M + 24(H + 1)``.
 4. Persistent request. Because of marking, at most ``C - 1`` other
    persistent requests for the line complete ahead of it, so it completes
    within ``P = C h`` of its activation. A slice runs one persistent request
@@ -590,12 +593,20 @@ The bound is built from five steps.
    MSHR's round.
 
 The bound for any request is then ``B = A + 2R``. With the registers at reset,
-``M`` = 150 and ``a`` = 1, ``E`` = 920, ``h`` = 342, ``P`` = 1,368 and
-``B`` = 176,976 cycles. The term ``N P``, the queue for the slice's persistent
+``M`` = 150 and ``a`` = 1, ``E`` = 920, ``h`` = 618, ``P`` = 2,472 and
+``B`` = 318,288 cycles. The term ``N P``, the queue for the slice's persistent
 slot, dominates. It matters only when many MSHRs of one slice escalate on
 lines that other chiplets contend for. The hammer target of 2,000 cycles is a
 separate figure for the hammer traffic, where a slice has at most 2 lines in
 its persistent queue.
+
+The ring stop takes a request within 51 cycles while no stop refuses a flit
+that it reserved a slot for: it reserves a slot after 8 cycles of waiting, at
+most one reservation of each other stop is ahead of it, and the slot comes
+round within a lap. A flit that a full snoop queue or a home waiting for
+credits refuses keeps its slot, so no figure for ``a`` is derived under
+traffic. The system testbench checks every request against ``B`` with ``a`` =
+51, which gives 356,688 cycles at reset values.
 
 A request that waits for a free MSHR, or for a way of its set that no MSHR
 holds, is replayed when any MSHR retires. Such a replay is not ordered

@@ -36,7 +36,7 @@
     longint persistent;
     longint transient;
     longint round;
-    handoff = 3 * RingLap + memory_latency_max + 6 * longint'(HoldPasses);
+    handoff = 3 * RingLap + memory_latency_max + 24 * longint'(HoldPasses + 1);
     persistent = longint'(NumChiplets) * handoff;
     transient = longint'(MaxRetries + 1) * (reg_timeout_max + SendWait) +
         longint'(MaxRetries) * reg_backoff_max + memory_latency_max + RingLap;

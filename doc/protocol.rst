@@ -109,7 +109,8 @@ Request class
      - 8
      - One bit per slice still to visit. A stop clears its bit when it
        accepts the request and leaves it set when its snoop or home queue is
-       full, so the flit goes round again. Persistent messages set every bit
+       full, so the flit goes round again. The snoop queue holds 4 requests
+       and takes one from each ring in a cycle. Persistent messages set every bit
        but the sender's and are always accepted.
    * - ``line``
      - 41

@@ -189,13 +189,15 @@ pipeline, parked behind a miss or buffered. With no such store, the release is a
 read error.
 
 A request is malformed when ``op`` is not one of the five operations, ``scope`` is 3, an atomic
-is misaligned or names an unknown operation, or an atomic finds atomics not built or disabled
-in ``CTRL``. It gets an error response and has no other effect.
+is misaligned or names an unknown operation, or an atomic is accepted while atomics are not
+built or ``CTRL[0]`` is clear. It gets an error response and has no other effect.
 
-A change to ``CTRL`` applies to the requests that the slice decides after the write. An atomic
-accepted while ``CTRL[0]`` is set that has not been performed when ``CTRL[0]`` is cleared is
-either performed or answered with an error and no other effect. An MSHR allocated before a
-write that clears ``CTRL[1]`` keeps the destination of its first attempt.
+A write to ``CTRL`` takes effect in the cycle after its APB access. An atomic accepted while
+``CTRL[0]`` is set that has not been performed when ``CTRL[0]`` is cleared is either performed
+or answered with an error and no other effect. ``CTRL[1]`` is read when the pipeline looks up a
+miss, one cycle before it allocates the MSHR, and the MSHR keeps the destination chosen then for
+its first attempt. A miss allocated in the cycle right after the write therefore still follows
+the old setting.
 
 Routing rules for the crossbar
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -240,8 +242,14 @@ lines are performed in any order, apart from what a device-scope release promise
        reference model gives the rule).
 
 A slice accepts at most 8 loads waiting on one missing line and 4 further requests parked
-behind them. Beyond that the port holds ``xbar_req_ready_o`` low until one is served, so no
-request waits for more than two rounds of the line's hand-off.
+behind them, so no request waits for more than two rounds of the line's hand-off. The port
+counts the requests of a line that are parked, and those accepted that the pipeline has not yet
+decided. While that count is 4 for any line, ``xbar_req_ready_o`` is low for every request,
+whatever its line. The port can therefore also close for a few cycles while 4 requests of one
+line wait to enter the pipeline. It also closes while its input register, its queue toward the
+pipeline or its queue of side-path answers is full, and while a device release waits for the
+stores accepted before an earlier device release that is still open. The queue toward the
+pipeline fills while the replay queue (16 entries) is full.
 
 Rings
 -----
@@ -525,7 +533,8 @@ The following rules say where the remaining events are taken.
    * - ``CNT_REQ_FIRST``, ``CNT_REQ_RETRY``
      - The ring stop accepts the request. A broadcast counts once. Only the first request of
        an MSHR is a first attempt. A new attempt after the line's permission was lost in a hold
-       counts as a retry.
+       counts as a retry, and so does every transient request of an MSHR that started as a
+       persistent request.
    * - ``CNT_PERSIST_ACT``
      - The ring stop accepts the ``REQ_PACT``.
    * - ``CNT_PERSIST_FWD``

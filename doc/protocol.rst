@@ -109,7 +109,8 @@ Request class
      - 8
      - One bit per slice still to visit. A stop clears its bit when it
        accepts the request and leaves it set when its snoop or home queue is
-       full, so the flit goes round again. Persistent messages set every bit
+       full, so the flit goes round again. The snoop queue holds 4 requests
+       and takes one from each ring in a cycle. Persistent messages set every bit
        but the sender's and are always accepted.
    * - ``line``
      - 41
@@ -374,12 +375,26 @@ default 96 cycles). On timeout it waits a random 0 to 31 cycles from the LFSR,
 masked by the backoff register, and retries with a broadcast. After the
 second retry times out, the MSHR asks for the slice's persistent slot.
 
-During the first attempt only, ``RSP_MEMWAIT`` holds the timer until memory's
-reply (``RSP_TOK`` with ``memory`` set, or ``RSP_MEMDONE``) arrives. A
-``RSP_MEMWAIT`` that arrives in a later attempt, or with no MSHR for the line,
-is dropped. A ``RSP_MEMWAIT`` left over from an earlier MSHR for the same line
-holds the new MSHR's first attempt until the reply that follows it, which is
-bounded by the home's response order.
+Transient requests leave the MSHR file one at a time through a request
+register, which the ring stop empties. Retries, and new attempts of an MSHR
+that has already sent a request, are loaded ahead of first requests, except
+that a waiting first request takes the load after each retry. Within each
+group the register takes the first waiting MSHR above the one of that group it
+loaded last, wrapping round. A clean miss goes to the ring stop in its allocation cycle
+when the register is empty and no other MSHR waits, and is loaded if the ring
+stop does not take it. It is also loaded into a register that the ring stop
+empties in that cycle when no other MSHR waits. A loaded request is withdrawn when its MSHR leaves
+the send phase before the ring stop takes it, for example because its need was
+met. The timer starts when the ring stop takes the request.
+
+``RSP_MEMWAIT`` holds the timer, keeping the time left, while the MSHR waits
+out attempt 0. That is the first attempt of the MSHR and of every new
+transient phase after a hold. The timer runs on when ``RSP_MEMDONE`` arrives
+or a pass changes the tokens that the slice holds for the line, which memory's
+``RSP_TOK`` always does. At any other time, and with no MSHR for the line,
+``RSP_MEMWAIT`` is dropped. One left over from an earlier MSHR or transient
+phase for the same line holds attempt 0 until the reply that follows it, which
+is bounded by the home's response order.
 
 The first attempt can go to the predictor's destination set (the predicted
 holder and the home) when the predictor has a confident entry. Retries always
@@ -448,6 +463,12 @@ order:
 3. the drain of the line's write-combining entry, last, so stores merged
    during the hold drain while every token is still present.
 
+One hold sequencer serves the MSHRs of a slice, one line at a time, and
+takes waiting MSHRs in rotation. A persistent request goes first, and after it
+an MSHR in a retry attempt or with a write need, unless the hold just ended
+was itself taken first. The sequencer takes the next MSHR in the cycle it
+decides the last one.
+
 A request that lacks a resource on its pass (response slot, buffer entry)
 stays where it is, and so does every request behind it. When the hold ends,
 a persistent requester sends ``REQ_PDEACT``. The MSHR retires if no target is
@@ -461,19 +482,30 @@ write, so the hold has every token when it drains the stores.
 Parking and the port
 --------------------
 
-A load to a line whose MSHR exists joins its targets. A store or atomic to a
-line that has an MSHR parks, whether or not the MSHR has targets, and every
-request to a line with a parked request parks behind it. A parked request
-wakes when its blocking condition clears. When an MSHR retires with requests
-still parked on its line, the oldest is reissued and allocates an MSHR that
-goes straight to the persistent slot, without a new transient phase.
-Together with the hold, this serves every request accepted for a line within
-two rounds.
+A load to a line whose MSHR exists joins its targets. The load parks instead
+when the MSHR already has ``TargetsPerMshr`` targets or is in its hold, which
+counts from the pass that meets its need or reports its read error. A store
+or atomic to a line that has an MSHR parks, whether or not the MSHR has
+targets. A new request parks behind any parked request of its line, including
+one that parked in the pass just ahead of it.
+
+The parked requests of a line leave the park list in the order in which they
+parked. A parked request is replayed when its blocking condition clears, and
+the oldest ready request of a line is replayed first. A replay stays parked
+while any request of its line that parked before it is still parked, so of the
+parked requests of a line only the oldest can be performed. When an MSHR
+retires with requests still parked on its line, the oldest is replayed. If it
+needs an MSHR, the one it allocates goes straight to the persistent slot,
+without a new transient phase, and the line's other parked requests wait on
+it. Together with the hold, this serves every request accepted for a line
+within two rounds.
 
 To keep that bound, a line has at most 8 targets and 4 parked requests. The
-port does not accept a further request for a line while the requests for it
-that may still park (parked, in the input queue and in the pipeline ahead of
-P2) fill the 4 parking slots.
+count of a line is its parked requests, including one that parks at P2, and
+its requests that the port has accepted and that have not reached P2 (in the
+input register, the input queue or P1). While the count is 4 for any line,
+the port accepts no request at all. Only an accepted request can take its
+line to the limit, so the port watches one line at a time.
 
 Request bound
 -------------
@@ -518,23 +550,34 @@ following quantities.
    * - ``L``
      - one lap of a ring, one cycle per on-die hop and 8 per crossing
      - 36
+   * - ``a``
+     - longest time a transient request waits in the request register for
+       the ring stop, which depends on ring traffic
+     - 1 on an idle ring, 51 in the testbench's check
 
 The bound is built from five steps.
 
-1. Admission. At most 6 requests are ahead of a new one in the input queue,
-   and the pipeline takes a crossbar request at least once in every 4 cycles,
-   so a request reaches P2 within ``A`` = 32 cycles.
-2. Transient phase. The first attempt waits ``t`` cycles, held by
+1. Admission. At most 6 requests are ahead of a new one in the input
+   register and the input queue, and the pipeline takes a crossbar request at
+   least once in every 4 cycles, so a request reaches P2 within ``A`` = 32
+   cycles.
+2. Transient phase. A waiting first request takes every other load of the
+   request register, and each group is loaded in rotation, so a request waits
+   for at most ``2N - 1`` other loads and the ring stop takes it within
+   ``S = 2N a`` cycles. The first attempt then waits ``t`` cycles, held by
    ``RSP_MEMWAIT`` for at most the ``M + L`` cycles until memory's reply
-   arrives. Each of the ``r`` retries waits up to ``b`` cycles of backoff, 4
-   cycles to reach the ring and ``t`` cycles of timeout, so
-   ``E = (r + 1)(t + 4) + r b + M + L``.
+   arrives. Each of the ``r`` retries waits up to ``b`` cycles of backoff,
+   ``S`` cycles for the ring stop and ``t`` cycles of timeout, so
+   ``E = (r + 1)(S + t) + r b + M + L``.
 3. Hand-off. A winner collects every token within ``2L + M`` (its
    ``REQ_PACT`` reaches each holder within ``L``, their tokens come back
    within ``L``, and memory's come back within ``M + L`` of the home's
-   take), holds the line for ``H`` passes of at most 2 cycles each, and its
-   ``REQ_PDEACT`` reaches every slice within ``L``, so
-   ``h = 3L + M + 2H``.
+   take). Its hold starts after at most two other holds. A hold pass takes
+   at least 3 cycles and longer behind a read-merge-write or ring responses,
+   and no derivation bounds it, so the bound takes 8 cycles a pass and a hold
+   of at most ``8(H + 1)`` cycles from its pick, which an assertion of the
+   hold sequencer checks in every simulation. Its ``REQ_PDEACT`` reaches
+   every slice within ``L``, so ``h = 3L + M + 24(H + 1)``.
 4. Persistent request. Because of marking, at most ``C - 1`` other
    persistent requests for the line complete ahead of it, so it completes
    within ``P = C h`` of its activation. A slice runs one persistent request
@@ -550,13 +593,21 @@ The bound is built from five steps.
    served as above, and each buffered entry drains in the hold of its own
    MSHR's round.
 
-The bound for any request is then ``B = A + 2R``. With the registers at reset
-and ``M`` = 150, ``E`` = 548, ``h`` = 286, ``P`` = 1,144 and
-``B`` = 147,560 cycles. The term ``N P``, the queue for the slice's
-persistent slot, dominates. It matters only when many MSHRs of one slice
-escalate on lines that other chiplets contend for. The hammer target of
-2,000 cycles is a separate figure for the hammer traffic, where a slice has
-at most 2 lines in its persistent queue.
+The bound for any request is then ``B = A + 2R``. With the registers at reset,
+``M`` = 150 and ``a`` = 1, ``E`` = 920, ``h`` = 618, ``P`` = 2,472 and
+``B`` = 318,288 cycles. The term ``N P``, the queue for the slice's persistent
+slot, dominates. It matters only when many MSHRs of one slice escalate on
+lines that other chiplets contend for. The hammer target of 2,000 cycles is a
+separate figure for the hammer traffic, where a slice has at most 2 lines in
+its persistent queue.
+
+The ring stop takes a request within 51 cycles while no stop refuses a flit
+that it reserved a slot for: it reserves a slot after 8 cycles of waiting, at
+most one reservation of each other stop is ahead of it, and the slot comes
+round within a lap. A flit that a full snoop queue or a home waiting for
+credits refuses keeps its slot, so no figure for ``a`` is derived under
+traffic. The system testbench checks every request against ``B`` with ``a`` =
+51, which gives 356,688 cycles at reset values.
 
 A request that waits for a free MSHR, or for a way of its set that no MSHR
 holds, is replayed when any MSHR retires. Such a replay is not ordered

@@ -110,44 +110,33 @@ module bhr_mshr_send
 
   // Pick the first waiting entry above the last one loaded, else the lowest, so that every
   // waiting entry of a kind is loaded before another of that kind is loaded twice
-  typedef struct packed {
-    logic      found;
-    mshr_idx_t idx;
-  } pick_t;
-
-  localparam int unsigned SearchW = 1 << MshrIdxW;
-
-  // Find the lowest set bit in a tree of two-way picks, one level per index bit
-  function automatic pick_t lowest_set(input mshr_mask_t mask);
-    logic [SearchW-1:0] found;
-    mshr_idx_t idx[SearchW];
-    found = '0;
-    found[NumMshrs-1:0] = mask;
-    for (int unsigned leaf = 0; leaf < SearchW; leaf++) begin
-      idx[leaf] = mshr_idx_t'(leaf);
-    end
-    for (int unsigned width = SearchW >> 1; width >= 1; width >>= 1) begin
-      for (int unsigned node = 0; node < width; node++) begin
-        idx[node]   = found[2*node] ? idx[2*node] : idx[2*node+1];
-        found[node] = found[2*node] || found[2*node+1];
-      end
-    end
-    return '{found: found[0], idx: idx[0]};
-  endfunction
-
-  mshr_mask_t above_q;
+  mshr_mask_t above_retry_q;
+  mshr_mask_t above_first_q;
+  mshr_mask_t above;
   mshr_mask_t sent_before_q;
   mshr_mask_t retry_req;
+  mshr_mask_t first_req;
+  logic first_turn_q;
+  logic take_retry;
   mshr_mask_t send_set;
-  pick_t pick_above;
-  pick_t pick_any;
+  mshr_pick_t pick_above;
+  mshr_pick_t pick_any;
 
-  // Retries, and new attempts after a hold lost the line, go ahead of first requests. Their
-  // earlier request has already waited its turn, and an entry sends only a few before it
-  // escalates or is served, so first requests still move.
+  // Retries, and new attempts after a hold lost the line, go ahead of first requests, but a
+  // waiting first request takes every other load. Under a short timeout the retries alone can
+  // fill the register, and strict priority would leave a first request with no bound.
   always_comb begin
     for (int unsigned e = 0; e < NumMshrs; e++) begin
       retry_req[e] = send_req_i[e] && ((attempt_i[e] != '0) || sent_before_q[e]);
+    end
+    first_req = send_req_i & ~retry_req;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_turn_q <= 1'b0;
+    end else if (arb_send_o) begin
+      first_turn_q <= take_retry && (first_req != '0);
     end
   end
 
@@ -156,7 +145,7 @@ module bhr_mshr_send
       sent_before_q <= '0;
     end else begin
       if (alloc_valid_i) begin
-        sent_before_q[alloc_idx_i] <= alloc_done_o;
+        sent_before_q[alloc_idx_i] <= alloc_done_o || alloc_escalate_i;
       end
       if (sent_o) begin
         sent_before_q[sent_idx_o] <= 1'b1;
@@ -164,18 +153,26 @@ module bhr_mshr_send
     end
   end
 
-  assign send_set   = (retry_req != '0) ? retry_req : send_req_i;
-  assign pick_above = lowest_set(send_set & above_q);
-  assign pick_any   = lowest_set(send_set);
+  assign take_retry = (retry_req != '0) && !(first_turn_q && (first_req != '0));
+  assign send_set   = take_retry ? retry_req : first_req;
+  assign above      = take_retry ? above_retry_q : above_first_q;
+  assign pick_above = lowest_mshr(send_set & above);
+  assign pick_any   = lowest_mshr(send_set);
   assign send_found = pick_any.found;
   assign send_pick  = pick_above.found ? pick_above.idx : pick_any.idx;
 
+  // Keep one rotation for each kind, so that loads of one kind never restart the other's
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      above_q <= '0;
+      above_retry_q <= '0;
+      above_first_q <= '0;
     end else if (arb_send_o) begin
       for (int unsigned e = 0; e < NumMshrs; e++) begin
-        above_q[e] <= (mshr_idx_t'(e) > send_pick);
+        if (take_retry) begin
+          above_retry_q[e] <= (mshr_idx_t'(e) > send_pick);
+        end else begin
+          above_first_q[e] <= (mshr_idx_t'(e) > send_pick);
+        end
       end
     end
   end
@@ -193,12 +190,12 @@ module bhr_mshr_send
   assign treq_held = treq_valid_q && sending_i[treq_idx_q];
 
   // A clean miss goes to the ring stop in its allocation cycle when the request register is
-  // empty, and is loaded only if not taken. It takes a register being freed only when no other
-  // entry waits, so it never overtakes one. Any other allocation waits for the arbiter, to keep
+  // empty, and is loaded only if not taken. It goes only when no other entry waits, so it never
+  // overtakes one. Any other allocation waits for the arbiter, to keep
   // the pipeline's full decision off the request register.
   assign treq_load_ok = (!treq_held || treq_ready_i) && mem_ready_i;
-  assign fast_send_o = alloc_clean_i && mem_ready_i && (!treq_held || (treq_ready_i && !send_found));
-  assign direct = alloc_clean_i && !treq_held && mem_ready_i;
+  assign fast_send_o = alloc_clean_i && mem_ready_i && !send_found && (!treq_held || treq_ready_i);
+  assign direct = alloc_clean_i && !treq_held && mem_ready_i && !send_found;
   assign arb_send_o = !fast_send_o && treq_load_ok && send_found;
   assign arb_idx_o = send_pick;
 
@@ -237,6 +234,7 @@ module bhr_mshr_send
   // Checks
   `BHR_ASSERT(treq_stable, (treq_held && !treq_ready_i) |=> (treq_valid_q && $stable(treq_q)
                            && $stable(treq_idx_q)), clk_i, rst_ni)
+  `BHR_COVER(first_turn_over_retries, arb_send_o && !take_retry && (retry_req != '0), clk_i, rst_ni)
   `BHR_ASSERT(treq_dest_not_empty, !treq_valid_o || (treq_o.dest != '0), clk_i, rst_ni)
   `BHR_ASSERT(clean_is_allocation, !alloc_clean_i || (alloc_valid_i && !alloc_escalate_i), clk_i,
               rst_ni)

@@ -83,6 +83,11 @@ Every test runs these checks on every cycle, in addition to the RTL's own assert
        crossing stage exceed T for a line, or more than one owner token is seen there. A TOK
        packet carries the owner without data. Packets are counted once, at their pair head slot.
        Tokens inside the slices cannot be seen, so this bound is one-sided but exact.
+   * - Request bound
+     - A crossbar request is answered later than the request bound of the token protocol
+       specification, computed from the largest ``TIMEOUT`` and ``BACKOFF`` written and the
+       longest memory read seen so far, plus every cycle since its acceptance in which some port
+       held a response back.
    * - Watchdog
      - The test has not finished within its cycle limit (``+watchdog=N``).
 
@@ -202,7 +207,8 @@ Tests
        parked requests.
    * - ``sys_axi_errors``
      - A read error on a take (error response, ``ERR_INFO``, ``ERR_ADDR``, interrupt), a read
-       error on a line with a buffered chiplet store followed by a device release (it completes
+       error on a line homed at slice 0 with slice 0's interrupt checked, a read error on a line
+       with a buffered chiplet store followed by a device release (it completes
        with ``error``), and write errors on write-backs.
    * - ``sys_axi_errors_device_store``
      - The same with a device store to the line accepted while its read is outstanding. The
@@ -301,10 +307,10 @@ Tests
        the atomic must return memory's old value. A later load must read the store's bytes, so
        the store was performed after the atomic.
    * - ``sys_order_atomic_contended``
-     - For 25 rounds every chiplet issues up to four loads, an atomic add to bytes 16 to 23, a
-       store over those bytes at chiplet or device scope and a load of one line, with an 8-cycle
-       timeout. The model must check every atomic's old value, nothing may get ``error``, and a
-       persistent request must be seen.
+     - Four lines, each with one stream per chiplet. For 25 rounds a stream issues up to four
+       loads, an atomic add to bytes 16 to 23, a store over those bytes at chiplet or device
+       scope and a load of its line, with an 8-cycle timeout. The model must check every
+       atomic's old value, nothing may get ``error``, and a persistent request must be seen.
    * - ``sys_port_line_limit``
      - With a 300-cycle memory read, one chiplet offers two loads, a chiplet store and 15 more
        loads of one missing line, one a cycle. Before the read returns, the port must take
@@ -324,8 +330,72 @@ Tests
        and acquires on 12 lines, with no backpressure. Every acquire and every workgroup or
        chiplet release must be answered within 4 cycles at both slices, and at least 50 answers
        must be measured.
+   * - ``sys_stress_line_*``
+     - Loads, stores, atomics, releases and acquires from every chiplet on one to four lines,
+       with backpressure, slow memory, evictions and read errors (see "Same-line stress" below).
    * - ``sys_ce1`` to ``sys_ce4``
      - The counterexamples of the protocol models, below.
+
+Same-line stress
+~~~~~~~~~~~~~~~~
+
+The ``sys_stress_line_*`` tests press a few lines from every chiplet at once. Each chiplet issues
+1,200 requests in bursts of up to 12 to one line (16 in ``_s4``), with at most 40 unanswered
+(64 in ``sys_stress_line_backpressure_s2``). The requests are atomics of every kind and size,
+loads and stores at every scope, releases and acquires. The lines have different homes, so most
+requesters reach them across a crossing. While the traffic runs, the testbench:
+
+* holds responses back in bursts, either at every port or at each port with a chance of one in
+  three,
+* sets a new memory read latency of 100 to 400 cycles from time to time, and holds read
+  addresses back, fully or in part, for stretches of 50 to 400 cycles,
+* evicts one of the lines from time to time with loads of more lines of its set than it has
+  ways, from every chiplet.
+
+After the traffic, every chiplet issues a device release and then loads every line. A port
+monitor records every accepted request and checks these rules over the run:
+
+* Every request is accepted once under its id and answered exactly once.
+* At no acceptance can more than 4 requests of one line park at a slice. A request counts as
+  able to park while its response is still at least 64 cycles away, not counting held-back
+  cycles. The first such request is taken as the miss, the loads behind it as its targets up to
+  8, and device stores are left out, so the count never exceeds the real one.
+* A port takes a presented request within 32 cycles unless a line of its slice is at the parking
+  limit, two device releases are open, or its open line requests could fill the replay queue.
+  This is checked only where the port held no response back in the 128 cycles before.
+* An acquire or a workgroup or chiplet release is answered within 4 cycles. This is checked
+  where its port held no response back in the 128 cycles before it or while it was open.
+* A request of a line that was still waiting, and had been accepted at least 32 cycles before,
+  when memory's error reply for the line reached its slice is answered with ``error``.
+* Every atomic op and size is performed at least once.
+* Once every slice is quiet, ``READ_HIT`` + ``READ_MISS`` + ``LOAD_JOIN`` equals the loads
+  accepted and ``ATOMIC`` the atomics answered without error on every slice. ``STORE_MERGE``
+  equals the stores answered without error, except in the runs with read errors.
+* Every request is answered within the request bound after the traffic ends, and the model
+  checks every load and atomic.
+
+Each test also requires the counts named in its ``+require=`` list (``COVER`` lines): a
+persistent request, an atomic, a parked request, a line at its parking limit, the port held
+while a line was at the limit, a checked side-path answer, a backpressure burst, slow memory and
+an eviction sweep, and in the error and backpressure runs the read errors and response
+backpressure they inject.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Lines, settings and faults
+   * - ``sys_stress_line_s1`` to ``_s4``
+     - One to four lines, with timeouts of 8, 4, 12 and 2 cycles, backoff masks of 3, 1, 7 and
+       0, and 20%, 15%, 25% and 10% atomics.
+   * - ``sys_stress_line_error_s1``, ``_s2``
+     - Two and three lines. Every read of one line fails for the first 4,000 or 6,000 cycles,
+       and the line's home slice must show the read error in ``IRQ_STATUS``. The second run
+       holds responses back for longer.
+   * - ``sys_stress_line_backpressure_s1``, ``_s2``
+     - Two and four lines, with response backpressure bursts of 200 to 900 cycles and shorter
+       gaps between them.
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
@@ -1021,7 +1091,9 @@ boundary, and drives their agent ports at random. It checks that every request r
 each snoop and home queue it names exactly once with its fields unchanged, that persistent
 messages keep their source's order, that responses arrive in order at the right agent, that no
 source holds more credits than ``CreditsPerSource`` toward one agent, and that nothing is
-accepted or injected before memory-ready. At the end every credit must be back and none owed.
+accepted or injected before memory-ready. A model of each stop's 4-entry snoop queue, kept from
+the ring ports, fails the test when a snoop for a stop other than the line's home passes the stop
+while the queue had room for it. At the end every credit must be back and none owed.
 
 .. list-table::
    :header-rows: 1
@@ -1044,8 +1116,8 @@ accepted or injected before memory-ready. At the end every credit must be back a
      - Every stop reset in mid-traffic, then traffic again.
    * - ``ring_snoops_1``
      - Broadcasts only, with every queue ready, so that both rings often bring a snoop to one
-       stop in the same cycle. At least 1,000 requests must be delivered, and no snoop may go
-       round at a stop other than the line's home.
+       stop in the same cycle. At least 1,000 requests must be delivered, and some stop must take
+       two snoops in one cycle.
 
 Home agent
 ~~~~~~~~~~

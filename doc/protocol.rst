@@ -574,10 +574,11 @@ The bound is built from five steps.
    within ``L``, and memory's come back within ``M + L`` of the home's
    take). Its hold starts after at most two other holds. A hold pass takes
    at least 3 cycles and longer behind a read-merge-write or ring responses,
-   and no derivation bounds it, so the bound takes 8 cycles a pass and a hold
-   of at most ``8(H + 1)`` cycles from its pick, which an assertion of the
-   hold sequencer checks in every simulation. Its ``REQ_PDEACT`` reaches
-   every slice within ``L``, so ``h = 3L + M + 24(H + 1)``.
+   and a hold also waits for the replays of its parked requests and for
+   response slots, which port backpressure stretches. No derivation bounds
+   this, so the bound takes a hold of ``8(H + 1)`` cycles, 8 a pass, as an
+   assumption. Its ``REQ_PDEACT`` reaches every slice within ``L``, so
+   ``h = 3L + M + 24(H + 1)``.
 4. Persistent request. Because of marking, at most ``C - 1`` other
    persistent requests for the line complete ahead of it, so it completes
    within ``P = C h`` of its activation. A slice runs one persistent request

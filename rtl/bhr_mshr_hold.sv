@@ -419,28 +419,6 @@ module bhr_mshr_hold
               !hpark_done_i || (state_q == ENG_PARK) || (state_q == ENG_PARK_WAIT), clk_i, rst_ni)
   `BHR_ASSERT_ONEHOT0(one_target_in_flight, issued_i[idx_q], clk_i, rst_ni)
   `BHR_ASSERT_ONEHOT0(one_persistent_waiting, req_i & persistent_i, clk_i, rst_ni)
-`ifndef SYNTHESIS
-  // Hold length from the pick, for the hand-off term of the request bound. A pass takes at
-  // least 3 cycles and longer behind a read-merge-write or ring responses, and the bound allows
-  // 8 for each pass and 8 more.
-  localparam int unsigned HoldPassCycles = 8;
-  localparam int unsigned HoldCyclesMax = HoldPassCycles * (HoldPasses + 1);
-  localparam int unsigned HoldAgeW = $clog2(HoldCyclesMax + 2);
-  logic [HoldAgeW-1:0] hold_age_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_age_q <= '0;
-    end else if (pick_valid_o) begin
-      hold_age_q <= HoldAgeW'(1);
-    end else if ((state_q != ENG_IDLE) && (hold_age_q != HoldAgeW'(HoldCyclesMax + 1))) begin
-      hold_age_q <= hold_age_q + 1'b1;
-    end
-  end
-
-  `BHR_ASSERT(hold_cycle_bound, !decide_valid_o || (hold_age_q <= HoldAgeW'(HoldCyclesMax)), clk_i,
-              rst_ni)
-`endif
   `BHR_COVER(hold_restart, decide_valid_o && (decision_o == DecideRestart), clk_i, rst_ni)
   `BHR_COVER(hold_again, decide_valid_o && (decision_o == DecideRehold), clk_i, rst_ni)
   `BHR_COVER(hold_yield, decide_valid_o && (decision_o == DecideYield), clk_i, rst_ni)

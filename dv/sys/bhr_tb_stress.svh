@@ -121,8 +121,11 @@
   // Open requests that may wait in the replay queue
   function automatic int open_line_requests(int s);
     int count;
+    line_t line;
     count = 0;
-    foreach (stress_line_open[s][line]) count += stress_line_open[s][line];
+    if (stress_line_open[s].first(line)) begin
+      do count += stress_line_open[s][line]; while (stress_line_open[s].next(line));
+    end
     return count;
   endfunction
 
@@ -323,17 +326,25 @@
     string list;
     stress_rec_t r;
     most = 0;
-    foreach (stress_by_line[s, line, k]) begin
-      r = stress_recs[stress_by_line[s][line][k]];
-      count = may_park(s, line, r.accepted, r.stall_at_accept, 1'b1, list);
-      if (count > most) most = count;
-      if (count >= 1) cover_hit("stress_parked");
-      if (count == int'(HoldParkedMax)) cover_hit("stress_park_limit");
-      if (count > int'(HoldParkedMax)) begin
-        stress_fail("parking limit",
-                    $sformatf("%s took the line to %0d requests that may park, limit %0d:%s",
-                              rec_text(r), count, HoldParkedMax, list));
-      end
+    // Walk slice by slice, because Verilator cannot iterate an array of associative arrays
+    // in one foreach
+    for (int s = 0; s < NumSlices; s++) begin
+      line_t line;
+      if (!stress_by_line[s].first(line)) continue;
+      do begin
+        for (int k = 0; k < stress_by_line[s][line].size(); k++) begin
+          r = stress_recs[stress_by_line[s][line][k]];
+          count = may_park(s, line, r.accepted, r.stall_at_accept, 1'b1, list);
+          if (count > most) most = count;
+          if (count >= 1) cover_hit("stress_parked");
+          if (count == int'(HoldParkedMax)) cover_hit("stress_park_limit");
+          if (count > int'(HoldParkedMax)) begin
+            stress_fail("parking limit",
+                        $sformatf("%s took the line to %0d requests that may park, limit %0d:%s",
+                                  rec_text(r), count, HoldParkedMax, list));
+          end
+        end
+      end while (stress_by_line[s].next(line));
     end
     $display("[%0d] stress: most requests that may park on one line at one slice %0d", tb_cycle,
              most);

@@ -1502,49 +1502,50 @@ tokens in and out of the unit at least once:
      - Ring stop: token and owner accounts, no queue overflow or underflow, output framing.
      - smtbmc, Yices
      - 4
-     - 28 s
+     - 8 s
      - pass (too shallow, known issue)
    * - ``home_bmc``
      - Home agent: token and owner accounts, one outstanding read and write per id, pushes into
        reserved slots toward caches, with this slice as source.
      - smtbmc, Yices
      - 11
-     - 133 s
+     - 43 s
      - pass
    * - ``cache_bmc``
      - Cache agent: token and owner accounts, the copy of the tag array, the writer rule, pushes
        into reserved slots toward known agents.
      - smtbmc, Yices
      - 10
-     - 167 s
+     - 40 s
      - pass
    * - ``stop``
      - Ring stop accounts and their induction invariants.
      - smtbmc, Bitwuzla
      - k = 2
-     - 71 s
-     - known: the step fails on ``stop_queue_heads``
+     - 12 s
+     - known: the step fails on ``stop_queue_heads`` and ``stop_reserve_count``
    * - ``home``
      - Home agent accounts and their induction invariants.
      - smtbmc, Bitwuzla
      - k = 2
-     - 26 s
-     - known: the step fails on ``home_reply_entry`` and the accounts
+     - 6 s
+     - known: the step fails on ``home_read_entries``
    * - ``cache_tokens``
      - Cache agent accounts and the promises to the ring stop.
      - smtbmc, Bitwuzla
      - k = 2
-     - 72 s
-     - known: the step fails on ``cache_tag_copy`` and the accounts
+     - 17 s
+     - known: the step fails on ``cache_tag_copy``, both accounts and ``cache_push_known``
    * - ``cache_writer``
      - Cache agent writer rule.
      - smtbmc, Bitwuzla
      - k = 2
-     - 76 s
+     - 19 s
      - known: the step fails on ``cache_writer_holds_all``
 
-The results are from one ``make formal`` run on the shared 8-core machine while other proofs
-and simulations were running on it. The whole run took 573 s at a load average of about 45. Each failing induction step
+The results are from the ``make formal`` run of ``.ci/run`` on a clean clone of this tree, on
+an 8-core machine. The slice's tasks took 145 s in all. Which assertion a failing step reports
+can change from run to run. Each failing induction step
 is a state that no run from reset reaches (for example a queue head that its copy does not
 match), so it calls for a further invariant rather than showing a fault. The step is kept at
 k = 2 so that each of these tasks ends within a minute or two, and every induction task stops
@@ -1744,7 +1745,7 @@ test, elab, coverage, mutants and formal on every landing.
      - Clean on the four option builds and the 64 KiB and formal sizes of the slice, and on the
        link at full and formal sizes and its core alone, in Verilator and slang.
    * - ``make test``
-     - 193 tests passed and the 4 known failures below failed, in 556 s on eight cores.
+     - 230 tests passed and the 3 known failures below failed, in 208 s on eight cores.
    * - ``make elab``
      - No latch, loop, undriven or multiply driven net in the slice or the link.
    * - ``make coverage``
@@ -1756,30 +1757,34 @@ test, elab, coverage, mutants and formal on every landing.
        delivery and port tasks pass to 24 cycles and its cover task reaches every cover point.
        The link's unbounded tasks did not close and run only when named.
    * - ``make mutants``
-     - 53 of 60 planted faults killed by their tests, 24, 25, 49 and 57 proved equivalent by eqy,
-       and 13, 39 and 51 waived and surviving, in 161 s.
+     - 52 of the 59 planted faults killed by their tests, 24, 25, 49 and 57 proved equivalent by
+       eqy, and 13, 39 and 51 waived and surviving, in 66 s. Row 20 left the table when the front
+       end's input-register loss bits that it changed were removed.
    * - ``make model``
      - Every message, pipeline and link model run passed, 13.5 minutes in all, and the link's
        two reverted-rule runs failed as they must.
    * - ``make synth``
-     - Met 384 MHz with 120 ps of setup slack by the synthesis estimate, 283,125 cells.
+     - Met 384 MHz with 133 ps of setup slack by the synthesis estimate, 289,176 cells.
    * - ``make synth-link``
-     - Met 384 MHz with 12 ps of setup slack by the synthesis estimate, 37,288 cells.
+     - Met 384 MHz with 1 ps of setup slack by the synthesis estimate, 36,866 cells.
    * - ``make pnr-units``
-     - The persistent table, registers and predictor routed with no DRC and positive slack at
-       both corners, on the RTL before the ring stop's queues moved into register files. The
-       persistent table and predictor were proved equal to their RTL, and the registers' proof
-       gave no answer within its budget. The snoop responder missed timing, and the other six
-       units were not laid out.
+     - Run for the persistent table, registers and predictor after ``make budgets`` on this tree.
+       The persistent table (6,656 cells) and the registers (6,532 cells, 1 macro) routed with no
+       DRC, antenna or wiring fault, met setup (+27.0 and +6.9 ps slow, +143.7 and +133.0 ps
+       fast) and hold (+31.2 and +36.4 ps slow, +18.4 and +18.1 ps fast), and were proved equal
+       to their RTL. The predictor's route left 522 router faults at its register-file pins. Its
+       RTL did not change, but its budgets did with the MSHR file's last change, and with the
+       budgets from before that change the same floorplan routed clean (setup +4.0 ps slow,
+       hold +20.7 ps fast, proved equal). The snoop responder
+       missed timing on older RTL, and the other six units were not laid out.
    * - ``make pnr-link``
-     - Routed with no DRC, antenna or wiring fault, 79,251 cells and 50 macros, in 13 minutes of
-       flow steps, and proved equal to its RTL in 132 s. Setup misses by 17.4 ps at the slow
-       corner and hold by 62.3 ps (slow) and 26.8 ps (fast), so the check fails.
+     - Routed with no DRC, antenna or wiring fault, 78,795 cells and 50 macros, and proved equal
+       to its RTL. Hold is met (+54.6 ps slow, +0.4 ps fast), but setup misses by 14.6 ps at the
+       slow corner, so the check fails.
    * - ``make gate``
-     - The 64 KiB netlist of this RTL (247,766 cells, 343 macros) left reset from unknown state
-       with every control output known in 411 cycles. Eight copies passed
-       ``sys_smoke`` (4,218 cycles, 96 model checks), and ``make gate-fault`` caught its planted
-       reset fault.
+     - The 64 KiB netlist of this RTL (254,419 cells, 343 macros) left reset from unknown state
+       with every control output known in 411 cycles. Eight copies passed ``sys_smoke`` (4,154
+       cycles, 96 model checks). ``make gate-fault`` was not run on this tree.
 
 Known failures
 --------------

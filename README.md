@@ -11,9 +11,9 @@ The repository also holds the die-to-die link controller `bhr_d2d_link`, which c
 rings across one chiplet boundary with a CRC on every flit and go-back-N replay. Each boundary
 has two instances, one on each die.
 
-This tree is release 1.0 of the slice (the `ID` register reports version 0x10) with the link
-controller added. The link has not been released, and the sign-off gaps of both blocks are
-listed under Known issues.
+This tree is release 1.0 of the slice (the `ID` register reports version 0x10) with later
+correctness fixes and the link controller added. The link has not been released, and the
+sign-off gaps of both blocks are listed under Known issues.
 
 ```
                  crossbar (64-byte sectors)             APB     irq
@@ -107,7 +107,8 @@ headers for software are `sw/bhr_l2_regs.h` and `sw/bhr_d2d_regs.h`.
 ## Using it
 
 You need Verilator, slang, Python 3 and the tools listed in `tools/README.rst`, which also says
-which tool runs each step. The test command is:
+which tool runs each step. `make model` also needs rumur, which Debian packages as `rumur`.
+The test command is:
 
 ```
 make test
@@ -145,31 +146,32 @@ channel in its place. Each figure is the worst over the runs named.
 | Chiplet-scope read hit | 8 cycles, one per cycle | 6 cycles, no stall cycle in a stream of hits | `make test` (`sys_measure_hit`, `sys_link_measure_hit`) |
 | Remote-owner read, opposite chiplet | 48 cycles | 47 cycles, every owner and reader pair, both parities, seeds 1 to 4, with the crossing model and with the links | `make test` (`sys_measure_remote_s1` to `_s4`, `sys_link_measure_remote_s1` to `_s4`) |
 | Remote-owner read, neighbouring chiplet | 48 cycles | 29 cycles | `make test` (same tests) |
-| Remote read, first attempt to a wrong predicted holder | none of its own | 178 cycles | `make test` (`sys_measure_mispredict`) |
+| Remote read, first attempt to a wrong predicted holder | none of its own | 180 cycles | `make test` (`sys_measure_mispredict`) |
 | Remote read, opposite chiplet, predictor off | none of its own | 48 cycles | `make test` (`sys_measure_mispredict`) |
 | Device release, empty buffer | 4 cycles | 2 cycles | `make test` (`sys_measure_release`, `sys_link_measure_release`) |
-| Hammer, every request, every MSHR of every slice busy | 2,000 cycles | 1,193 cycles with the crossing model, 1,221 with the links | `make test` (`sys_hammer`, `sys_link_hammer`) |
-| Hot line, every request, every MSHR busy | 2,000 cycles | 1,254 cycles | `make test` (`sys_hot_line`) |
-| Hammer under backpressure, every MSHR busy | 2,000 cycles | 1,236 cycles | `make test` (`sys_hammer_backpressure`) |
-| Any request, against the protocol specification's bound | 147,560 cycles at reset values | 3,510 cycles worst, in the crowded-set random runs | `make test` (every `sys_*` test) |
+| Acquire and workgroup or chiplet release behind requests to a missing line | 4 cycles | 2 cycles, also in random traffic | `make test` (`sys_side_acquire`, `sys_side_release`, `sys_side_random`) |
+| Hammer, every request, every MSHR of every slice busy for the whole run | 2,000 cycles | 1,414 cycles (four hot lines), 1,197 (one hot line), 1,446 with response and AXI backpressure | `make test` (`sys_hammer_busy`, `_one_line`, `_backpressure`) |
+| Hammer with a third of the requests on four hot lines and no cap on them | 2,000 cycles | 652 cycles. The port closes while a hot line fills its parking slots, so the MSHRs are not all busy | `make test` (`sys_hammer_uncapped`) |
+| Hammer in batches, hot line, hammer under backpressure | 2,000 cycles | 987 cycles with the crossing model, 966 with the links, 906 on one hot line, 938 under backpressure | `make test` (`sys_hammer`, `sys_link_hammer`, `sys_hot_line`, `sys_hammer_backpressure`) |
+| Any request, against the protocol specification's bound | 318,288 cycles at reset values on an idle ring, checked as 356,688 | 4,416 cycles worst, in the same-line stress runs | `make test` (every `sys_*` test) |
 | Crossing through two link instances and a 4-cycle channel | 8 cycles | 8 cycles on every link, also when links come up at different times | `make test` (`sys_link_lr1_crossing`, `sys_link_lr6_late_up`) |
 | Link beat latency, instance input to peer output | 7 cycles (3 stages and the channel) | 7 cycles, and one DATA flit every cycle with a backlog | `make test` (`d2d_clean`) |
 | Link CRC, planted errors of 1 to 3 bits and bursts up to 32 bits | every one detected | 1,096 of 1,096 detected, checked against a C reference | `make test` (`d2d_crc_plant`) |
 | System with link errors | every load correct | passed at 2,000 and 10,000 ppm corrupted flits with 1,000 and 5,000 ppm lost | `make test` (`sys_link_errors`, `sys_link_errors_heavy`) |
-| Line coverage of rtl/ | 90 % | 98.8 % (1,826 of 1,848), and all 21 cover points of the test plan hit | `make coverage` |
-| Branch coverage of rtl/ | 90 % | 98.8 % (1,254 of 1,269) | `make coverage` |
+| Line coverage of rtl/ | 90 % | COV_LINES, and all 21 cover points of the test plan hit | `make coverage` |
+| Branch coverage of rtl/ | 90 % | COV_BRANCHES | `make coverage` |
 | Token conservation, unique owner, writer holds every token | proved at 3 slices, 2 lines, 3 tokens | not proved. The unit accounts pass bounded checks from reset (ring stop 4 cycles, home agent 11, cache agent 10), and their k-induction steps do not close | `make formal` |
 | Every persistent request completes within a stated bound | proved | not proved. The bound is argued in the verification guide and checked in simulation | `make formal`, `make test` |
 | Link delivers every pair once and in order, channel free to corrupt | proved | bounded to 24 cycles from reset, which does not reach a sequence wrap. The unbounded tasks did not close | `make formal` |
 | Murphi message, pipeline and link models | no error, each run within five minutes | every run passed, the link model in 909,948 states | `make model` |
-| Planted faults | 30 per draw, at most 2 waived | 60 faults in two draws: 53 killed, 4 proved equivalent by eqy (24, 25, 49, 57), 3 waived and surviving (13 of the slice's draw, 39 and 51 of the link's) | `make mutants` |
-| Clock, full slice, slow corner | 384 MHz (2,604 ps) | met with 120 ps of setup slack by the synthesis estimate, 283,125 cells, 51,509 registers, 64 data and 391 register-file macros | `make synth` |
-| Size, 64 KiB slice | about 200,000 cells | 247,766 cells, 47,159 registers, 343 macros, clock met with 127 ps by the synthesis estimate | `make build/small/bhr_l2_slice.v` |
-| Clock, link, slow corner | 384 MHz | met with 12 ps of setup slack by the synthesis estimate, 37,288 cells, 5,028 registers | `make synth-link` |
-| Layout, 64 KiB slice | routed, no DRC, no negative slack at either corner | 3 of 10 units routed with no DRC and positive slack at both corners (persistent table, registers, predictor), on the RTL before this tree's slice changes. The snoop responder routed with −1,116 ps on its first budgets. Six units were not laid out | `make pnr-units` |
-| Layout, link | routed, no DRC, no negative slack at either corner | routed with no DRC, antenna or wiring fault (79,251 cells, 50 macros) and proved equal to its RTL, but timing misses: setup −17.4 ps at the slow corner (from `phy_rx_flit_i` through the CRC check to the NAK count, 48 cell levels), hold −62.3 ps at the slow and −26.8 ps at the fast corner (from `ring_tx_beat_i` to the pair assembly register) | `make pnr-link` |
-| Routed netlists equal to their RTL | proved | the link, the persistent table, the predictor and the snoop responder proved. The registers' proof gave no answer within 3,600 s | `make pnr-units` |
-| 64 KiB netlist from unknown state | every control output known after reset | passed on this RTL (411 cycles, none unknown), eight copies passed `sys_smoke`, and the planted reset fault was caught | `make gate`, `make gate-fault` |
+| Planted faults | 30 per draw, at most 2 waived | 59 faults in two draws (row 20 of the slice's draw left the table when its line was removed): 52 killed, 4 proved equivalent by eqy (24, 25, 49, 57), 3 waived and surviving (13 of the slice's draw, 39 and 51 of the link's) | `make mutants` |
+| Clock, full slice, slow corner | 384 MHz (2,604 ps) | met with 133 ps of setup slack by the synthesis estimate, 289,176 cells, 51,945 registers, 64 data and 391 register-file macros | `make synth` |
+| Size, 64 KiB slice | about 200,000 cells | 254,419 cells, 47,592 registers, 343 macros, clock met with 116 ps by the synthesis estimate | `make build/small/bhr_l2_slice.v` |
+| Clock, link, slow corner | 384 MHz | met with 1 ps of setup slack by the synthesis estimate, 36,866 cells, 5,026 registers | `make synth-link` |
+| Layout, 64 KiB slice | routed, no DRC, no negative slack at either corner | 2 of 10 units routed on this tree with no DRC, antenna or wiring fault and positive slack at both corners: the persistent table (6,656 cells, setup +27.0 ps slow) and the registers (6,532 cells, setup +6.9 ps slow). The predictor's route left 522 router faults at its register-file pins. The snoop responder routed with −1,116 ps on older RTL and budgets. Six units were not laid out | `make pnr-units` |
+| Layout, link | routed, no DRC, no negative slack at either corner | routed with no DRC, antenna or wiring fault (78,795 cells, 50 macros) and proved equal to its RTL. Hold is met (+54.6 ps slow, +0.4 ps fast), but setup misses by 14.6 ps at the slow corner, from `phy_rx_flit_i` through the CRC check to the acknowledgement register (48 cell levels) | `make pnr-link` |
+| Routed netlists equal to their RTL | proved | the link, the persistent table and the registers proved on this tree. The predictor was proved with its budgets from before the MSHR file's last change, and the snoop responder on older RTL | `make pnr-units`, `make pnr-link` |
+| 64 KiB netlist from unknown state | every control output known after reset | passed on this RTL (411 cycles, none unknown), and eight copies passed `sys_smoke`. The planted reset fault of `make gate-fault` was not run on this tree | `make gate` |
 
 The 64 KiB slice is past 40,000 cells, so it is laid out unit by unit (`make pnr-units`), each
 unit synthesized on its own against `syn/units/constraints.sdc` and laid out by `syn/config.mk`
@@ -186,17 +188,15 @@ Each line names a missed target, a step not done or a weakness found, with its r
 
 Slice:
 
-- `make pnr-units` takes 3 of the 10 units of the 64 KiB slice through layout: the persistent
-  table, the registers and the predictor, each routed with no DRC and positive setup and hold slack at both
-  corners. The snoop responder routed with −1,116 ps at the slow corner on its first budgets.
-  With corrected budgets synthesis still estimates −54 ps on the path from ring ejection through
-  the snoop bypass to the pipeline's arbiter, and −11 ps from the arbiter's ready to the snoop
-  queue count. The front end, write-combining buffer, pipeline, MSHR file, home agent and ring
-  stop were not laid out. This is the second layout attempt after the whole slice in release 1.0.
-- The units were laid out on the RTL before the ring stop's queues moved into register files
-  and before this release's correctness fixes, and have not been laid out again since.
-- The registers unit's routed netlist was not proved equal to its RTL: the proof gave no answer
-  within its 3,600 s budget.
+- `make pnr-units` takes 2 of the 10 units of the 64 KiB slice through layout on this tree: the
+  persistent table and the registers, each routed with no DRC and positive setup and hold slack
+  at both corners and proved equal to its RTL. The predictor's route leaves 522 router faults
+  at its register-file pins, whose M4 supply stripes sit 24 nm from the signal pins. Its RTL did
+  not change, but its budgets did. Across this session's runs the floorplans tried left 241 to
+  522 faults or none, depending on the netlist. Moving the macros onto the routing tracks after
+  placement cut the faults to 44 and was not kept. The snoop responder routed with −1,116 ps at
+  the slow corner on older RTL and budgets. The front end, write-combining buffer, pipeline, MSHR
+  file, home agent and ring stop were not laid out.
 - The unit port budgets come from timing with no wires or fanout buffers. The wire between units
   is covered only by the least share of 10 % of the period, and 76 cells of the slice top belong
   to no unit and are not laid out.
@@ -218,15 +218,39 @@ Slice:
 - These assumptions of the unit proofs are not checked on the unit that drives them: credits per
   source, ring routing, where credit returns come from, sorting of ejected packets by agent, and
   the ranges of snoop and persistent-table inputs.
-- The request bound of the protocol specification is about 147,560 cycles at reset values,
-  dominated by the queue for a slice's one persistent slot. The worst request measured is 3,510
-  cycles, so the check adds little beyond the watchdog.
+- The request bound of the protocol specification is 318,288 cycles at reset values on an idle
+  ring, dominated by the queue for a slice's one persistent slot, and the worst request measured
+  is 4,416 cycles, so the check adds little beyond the watchdog. Two of its terms are taken
+  as given, not derived. The ring stop's wait for a transient request has no figure under
+  traffic, because a flit that a stop refuses keeps its reserved slot, and the testbench checks
+  with 51 cycles. A hold is taken as 8 cycles a pass, but it also waits for the replays of its
+  parked requests and for response slots. An assertion of that figure failed in the same-line
+  stress runs with response backpressure.
 - A request waiting for a free MSHR or a free way is not ordered against newer requests, so the
   request bound does not strictly cover it.
 - The MSHR ends a MEMWAIT hold of its timer on any update of its line, not only on memory's
   reply. Retries then come earlier, which costs traffic, not correctness.
-- `mshr_random_formal_s60` (status `known`) ends with 1,043 allocations against 1,042
-  retirements at the two-MSHR formal size. The cause has not been found.
+- The crossbar port closes to every request while one line has its 4 parking slots taken, as
+  the interface's per-line limit requires of a port whose ready cannot depend on the request. A
+  hot line parked behind a contended miss therefore stalls the other lines at that port. With a
+  third of the traffic on four hot lines and no cap on them, the MSHRs are never all busy
+  (`sys_hammer_uncapped`), so the busy hammer tests keep at most 3 requests of a hot line open
+  at a slice.
+- Side-path answers leave ahead of every other response, so a continuous stream of acquires and
+  narrow releases can hold back loads, buffer acknowledgements and device releases.
+- A request still in the front end's queue toward the pipeline when its line's read fails is not
+  marked with the error. It stays there long only while the replay queue is full.
+- An atomic that waits for a response slot under crossbar backpressure holds back every younger
+  request of its line, because requests to one line are performed in acceptance order.
+- The hammer targets are met with a margin of 400 to 800 cycles. The snoop intake (one snoop a
+  cycle per stop) and the one hold sequencer per slice are both near saturation, and snoops
+  still go round the ring when a stop's 4-entry snoop queue is full.
+- The new crossbar-ready path, from `xbar_req_i` through the line compares into the ready
+  register, is timed only by `make synth` of the whole slice, which met the clock.
+- `sys_order_atomic_contended` and `sys_side_random` exposed their faults on about one seed in
+  nine and only at 12 streams, so their passing is weak evidence.
+- The MSHR testbench takes the send unit's own pick to decide whether a clean miss had to leave
+  in its allocation cycle, because its model does not track which entries wait to send.
 - The register block's `apb_pready_o` is high during reset, so a transfer completes while the
   logic behind it is in reset (a write has no effect). The link's register block does the same.
 - `sys_axi_errors_wcb_parked_small` runs on the 64 KiB build only, because it must hold every
@@ -265,13 +289,17 @@ Link:
   not the top's framing, bubbles or registers, and no liveness.
 - The Murphi link model leaves out the handshake, framing, cycle timing, the retry count and
   link down, data in the reverse direction, and more than one link on a ring.
-- `make pnr-link` routes the link with no DRC and proves it equal to its RTL, but misses timing
-  after two attempts: setup −17.4 ps at the slow corner on the path from `phy_rx_flit_i` through
-  the CRC check to the NAK count (48 cell levels), and hold −62.3 ps at the slow and −26.8 ps at
-  the fast corner from `ring_tx_beat_i` to the pair assembly register, which the layout's hold
-  repair left.
-- The link meets the clock by 12 ps by the synthesis estimate. The CRC trees synthesize as chains
-  of full-adder cells of about 1.5 ns.
+- `make pnr-link` routes the link with no DRC and proves it equal to its RTL, and meets hold at
+  both corners, but misses setup by 14.6 ps at the slow corner on the path from `phy_rx_flit_i`
+  through the CRC check to the acknowledgement register (48 cell levels). This is the third
+  layout run. Setup-repair margins of 15 and 40 ps closed setup but left hold failures of up to
+  −208 ps on the `phy_rx_flit_i` inputs, where the hold repair ran out of buffers. The path needs
+  an RTL change.
+- The link meets the clock by 1 ps by the synthesis estimate. The CRC trees synthesize as
+  chains of full-adder cells of about 1.5 ns.
+- The link's `link_up_o` has a minimum output delay of 0 and the slice's `mem_ready_i` a minimum
+  input delay of 52 ps, and the device's memory-ready logic sits between them, so neither
+  sign-off covers those 52 ps if that logic adds no delay.
 - The link's counters, `IRQ_STATUS` and `ERR_LOG` update one cycle after their event.
 - A pair whose acknowledgement arrived in the last two cycles can be sent once more as a
   duplicate, which the receiver discards.

@@ -1208,24 +1208,26 @@ the figures understate the coverage slightly.
      - Make target
    * - Lines of ``rtl/`` hit
      - 90 %
-     - 98.8 % (1,826 of 1,848), from 177 tests
+     - 98.8 % (1,819 of 1,841), from 213 tests
      - ``make coverage``
    * - Branches of ``rtl/`` hit
      - 90 %
-     - 98.8 % (1,254 of 1,269), from 177 tests
+     - 99.0 % (1,304 of 1,317), from 213 tests
      - ``make coverage``
    * - Cover points hit
      - all 21
      - all 21
      - ``make coverage``
 
-The figures come from one whole run of ``make coverage`` on this tree, which took about 17
-minutes on eight cores. The link's files in ``rtl/d2d`` count toward them. The tests of the builds without atomics or the
+The figures come from the ``make coverage`` run of ``.ci/run`` on a clean clone of this tree,
+which took 421 s on eight cores. The link's files in ``rtl/d2d`` count toward them. The tests of the builds without atomics or the
 predictor and of the 64 KiB size (``sys_build_*``, ``sys_counters_no_*`` and ``fe_regs_small``) are
 left out of the coverage run, because each of those builds would need a system model of its own,
 and they run in ``make test`` only. The missed points are the ``case`` items of ``wakes`` noted
-above, one branch of the LFSR, a reissue case of the hold in ``bhr_mshr_hold.sv``, two branches of
-the error replay in ``bhr_pipe_decide.sv`` and one branch of ``bhr_ptable.sv``. The figures of
+above and one other branch of ``bhr_fe_park.sv``, one branch of the LFSR, a reissue case and
+three arms of the decision function of the hold in ``bhr_mshr_hold.sv``, the branches of the
+error replay in ``bhr_pipe_decide.sv``, one branch of ``bhr_ptable.sv`` and the constant
+functions of ``bhr_d2d_crc.sv``, which run only at elaboration. The figures of
 each file are printed at the end of the run, and every missed point is listed in
 ``coverage_missed.txt`` in the build folder.
 
@@ -1732,8 +1734,9 @@ every slice unchanged.
 Runs in this tree
 -----------------
 
-These runs were made on the RTL of this tree unless the row says otherwise. CI repeats lint,
-test, elab, coverage, mutants and formal on every landing.
+These runs were made on the RTL of this tree unless the row says otherwise. Lint, test, elab,
+coverage, mutants and formal are from one run of ``.ci/run`` on a clean clone, which took 14.4
+minutes on eight cores. CI repeats them on every landing.
 
 .. list-table::
    :header-rows: 1
@@ -1745,12 +1748,12 @@ test, elab, coverage, mutants and formal on every landing.
      - Clean on the four option builds and the 64 KiB and formal sizes of the slice, and on the
        link at full and formal sizes and its core alone, in Verilator and slang.
    * - ``make test``
-     - 230 tests passed and the 3 known failures below failed, in 208 s on eight cores.
+     - 230 tests passed and the 3 known failures below failed, in 212 s on eight cores.
    * - ``make elab``
      - No latch, loop, undriven or multiply driven net in the slice or the link.
    * - ``make coverage``
-     - 98.8 % of lines (1,826 of 1,848) and 98.8 % of branches (1,254 of 1,269), every cover
-       point hit, 177 tests passed and the known failures failed, in about 17 minutes.
+     - 98.8 % of lines (1,819 of 1,841) and 99.0 % of branches (1,304 of 1,317), every cover
+       point hit, 213 tests passed and the known failures wrote no data, in 421 s.
    * - ``make formal``
      - The slice's bounded unit tasks pass (ring stop 4 cycles, home agent 11, cache agent 10).
        The four k-induction tasks fail and are reported as known issues. The link's bounded
@@ -1758,11 +1761,11 @@ test, elab, coverage, mutants and formal on every landing.
        The link's unbounded tasks did not close and run only when named.
    * - ``make mutants``
      - 52 of the 59 planted faults killed by their tests, 24, 25, 49 and 57 proved equivalent by
-       eqy, and 13, 39 and 51 waived and surviving, in 66 s. Row 20 left the table when the front
+       eqy, and 13, 39 and 51 waived and surviving, in 72 s. Row 20 left the table when the front
        end's input-register loss bits that it changed were removed.
    * - ``make model``
-     - Every message, pipeline and link model run passed, 13.5 minutes in all, and the link's
-       two reverted-rule runs failed as they must.
+     - Every message, pipeline and link model run passed, 7.7 minutes in all, and the reverted-rule
+       runs failed as they must. The models were not changed for this tree's mends.
    * - ``make synth``
      - Met 384 MHz with 133 ps of setup slack by the synthesis estimate, 289,176 cells.
    * - ``make synth-link``

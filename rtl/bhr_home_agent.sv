@@ -343,9 +343,12 @@ module bhr_home_agent
   // agents, and a home agent pops its own responses into the write path (AXI) or onto a forward
   // credit it already holds. The chain has no cycle, so it cannot deadlock.
   //
-  // An offer stays up two cycles, one on each turn of a shared last credit, and then gives way
-  // to the next entry, so one requester without credits does not hold up the others. The ring
-  // stop's ready depends on the destination alone, so a withdrawn offer takes nothing.
+  // The take table offers only the oldest waiting response toward each cache, so a credit
+  // freed toward a cache goes to its responses in the order they became ready. An offer stays
+  // up two cycles, one on each turn of a shared last credit, and then gives way to the oldest
+  // response toward another cache, so one requester without credits does not hold up the
+  // others. The ring stop's ready depends on the destination alone, so a withdrawn offer takes
+  // nothing.
 
   logic rs_valid_q;
   logic rs_forward_q;

@@ -165,10 +165,31 @@ module bhr_home_take
 
   assign rs_read_offered = offer_valid_i ? (read_mask_t'(1) << offer_idx_i) : '0;
 
-  // A reply is reserved only after its MEMWAIT has gone, so the two arrive in order
+  // Responses toward one cache take its credits in the order they became ready. A waiting
+  // MEMWAIT or reply holds a ticket of its destination, and only the ticket being served there
+  // is offered. A reply becomes ready when its data is back and its MEMWAIT has a credit.
+  localparam int unsigned TicketW = ReadIdxW + 1;
+  localparam int unsigned TicketSources = 3;
+
+  typedef logic [TicketW-1:0] ticket_t;
+
+  ticket_t [NumSlices-1:0] tk_next_q;
+  ticket_t [NumSlices-1:0] tk_next_d;
+  ticket_t [NumSlices-1:0] tk_serve_q;
+  ticket_t [NumSlices-1:0] tk_serve_d;
+  ticket_t [ReadEntries-1:0] tk_q;
+  ticket_t [ReadEntries-1:0] tk_d;
+  read_mask_t tk_valid_q;
+  read_mask_t tk_valid_d;
+  read_mask_t tk_head;
+
+  for (genvar e = 0; e < ReadEntries; e++) begin : g_ticket_head
+    assign tk_head[e] = tk_valid_q[e] && (tk_q[e] == tk_serve_q[rd_dest_q[e]]);
+  end
+
+  // A reply is offered only after its MEMWAIT has gone, so the two arrive in order
   for (genvar e = 0; e < ReadEntries; e++) begin : g_rsv_want
-    assign rs_read_want[e] = !rs_read_offered[e] && (mw_want_q[e]
-        || ((rd_state_q[e] == RD_DATA) && !mw_held_q[e]));
+    assign rs_read_want[e] = !rs_read_offered[e] && tk_head[e] && !mw_held_q[e];
   end
 
   // Rotate among takes, starting after the last one offered, so none waits forever
@@ -472,6 +493,57 @@ module bhr_home_take
     end
   end
 
+  // Tickets: replies whose data arrives after their MEMWAIT's credit, replies whose MEMWAIT
+  // takes its credit after the data, and MEMWAIT of new transient takes, in that order
+  logic      [TicketSources-1:0] tk_issue;
+  read_idx_t                     tk_entry  [TicketSources];
+  slice_id_t                     tk_dest   [TicketSources];
+
+  assign tk_issue[0] = r_last && !r_drop
+      && (!mw_want_q[r_idx] || (offer_fire_i && offer_memwait_i && (offer_idx_i == r_idx)));
+  assign tk_entry[0] = r_idx;
+  assign tk_dest[0] = rd_dest_q[r_idx];
+  assign tk_issue[1] = offer_fire_i && offer_memwait_i && (rd_state_q[offer_idx_i] == RD_DATA);
+  assign tk_entry[1] = offer_idx_i;
+  assign tk_dest[1] = rd_dest_q[offer_idx_i];
+  assign tk_issue[2] = alloc_valid_i && !alloc_persistent_i;
+  assign tk_entry[2] = alloc_idx;
+  assign tk_dest[2] = alloc_dest_i;
+
+  always_comb begin
+    tk_next_d  = tk_next_q;
+    tk_serve_d = tk_serve_q;
+    tk_d       = tk_q;
+    tk_valid_d = tk_valid_q;
+
+    if (offer_fire_i) begin
+      tk_valid_d[offer_idx_i] = 1'b0;
+      tk_serve_d[rd_dest_q[offer_idx_i]] = tk_serve_q[rd_dest_q[offer_idx_i]] + 1'b1;
+    end
+
+    for (int k = 0; k < TicketSources; k++) begin
+      if (tk_issue[k]) begin
+        tk_valid_d[tk_entry[k]] = 1'b1;
+        tk_d[tk_entry[k]] = tk_next_d[tk_dest[k]];
+        tk_next_d[tk_dest[k]] = tk_next_d[tk_dest[k]] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tk_next_q  <= '0;
+      tk_serve_q <= '0;
+      tk_q       <= '0;
+      tk_valid_q <= '0;
+    end else begin
+      tk_next_q  <= tk_next_d;
+      tk_serve_q <= tk_serve_d;
+      tk_q       <= tk_d;
+      tk_valid_q <= tk_valid_d;
+    end
+  end
+
   // Take tracker updates
 
   write_mask_t alloc_wait;
@@ -620,6 +692,22 @@ module bhr_home_take
         clk_i, rst_ni)
     `BHR_ASSERT(home_memwait_single, !(mw_want_q[e] && mw_held_q[e]), clk_i, rst_ni)
   end
+
+  // Every waiting response holds a ticket, and only the oldest toward a cache is offered
+  for (genvar e = 0; e < ReadEntries; e++) begin : g_ticket_check
+    `BHR_ASSERT(home_ticket_memwait, !mw_want_q[e] || tk_valid_q[e], clk_i, rst_ni)
+    `BHR_ASSERT(home_ticket_reply, !((rd_state_q[e] == RD_DATA) && !mw_want_q[e]) || tk_valid_q[e],
+                clk_i, rst_ni)
+    `BHR_ASSERT(home_ticket_busy, !tk_valid_q[e] || rd_busy[e], clk_i, rst_ni)
+  end
+  for (genvar d = 0; d < NumSlices; d++) begin : g_ticket_dest_check
+    logic [ReadEntries-1:0] heads;
+    for (genvar e = 0; e < ReadEntries; e++) begin : g_heads
+      assign heads[e] = tk_head[e] && (rd_dest_q[e] == slice_id_t'(d));
+    end
+    `BHR_ASSERT_ONEHOT0(home_ticket_one_head, heads, clk_i, rst_ni)
+  end
+  `BHR_ASSERT(home_offer_head, !offer_fire_i || tk_head[offer_idx_i], clk_i, rst_ni)
 
   `BHR_ASSERT(home_memwait_pick, memwait_q == (mw_held_q != '0), clk_i, rst_ni)
   `BHR_ASSERT(home_memwait_pick_lowest,

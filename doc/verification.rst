@@ -260,6 +260,17 @@ Tests
    * - ``sys_hammer_uncapped``
      - ``sys_hammer_busy`` without the cap on open hot-line requests, so the hot lines get a
        third of the traffic. Only latency is checked.
+   * - ``sys_home_credits``
+     - One chiplet offers 96 loads of lines that no slice holds, all homed at slice 2, to its
+       slice 0, and then two more rounds on fresh lines, each once the last round is answered.
+       Every load is checked in the model. The home credit monitor counts, for every home and
+       cache on different slices, the home's memory responses on the ring and the replies it
+       owes after ``RSP_MEMWAIT``. The sum may never exceed 4, even with the other responses of
+       the home's stop to that cache added. Every reply must leave within 200 cycles of its
+       read's last data beat and reach the cache after its ``RSP_MEMWAIT``. ``+home_watch``
+       turns the monitor on in any test.
+   * - ``sys_home_credits_hammer``
+     - ``sys_hammer_busy`` with the home credit monitor on.
    * - ``sys_dr1`` to ``sys_dr6``
      - Directed cases of the design review findings, below.
    * - ``sys_release_parked``

@@ -190,6 +190,7 @@
              stat_reads, stat_writes, stat_token_only, stat_read_errors, stat_write_errors);
     $display("SUMMARY axi most reads in flight at one controller=%0d", stat_reads_in_flight);
     report_request_bound();
+    report_home_watch();
     foreach (cover_hits[name]) $display("COVER %s %0d", name, cover_hits[name]);
     if (completed && tb_errors == 0) begin
       $display("TEST PASSED");

@@ -322,6 +322,7 @@ module bhr_tb_sys;
   `include "bhr_tb_load.svh"
   `include "bhr_tb_stress.svh"
   `include "bhr_tb_side_stream.svh"
+  `include "bhr_tb_home_credits.svh"
 `ifdef BHR_TB_LINKS
   `include "bhr_tb_link_tests.svh"
 `endif

@@ -1326,6 +1326,7 @@
         if (!found) run_load_test(test_name, found);
         if (!found) run_stress_test(test_name, found);
         if (!found) run_side_stream_test(test_name, found);
+        if (!found) run_home_credits_test(test_name, found);
         if (!found) begin
           tb_fail($sformatf("unknown test %s", test_name));
           done = 1'b0;

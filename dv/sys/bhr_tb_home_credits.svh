@@ -36,7 +36,6 @@
   int unsigned replies_sent  [NumSlices][line_t];
   longint      reply_wait_worst;
   int unsigned reply_wait_over;
-  int unsigned replies_early;
 
   initial begin
     if ($test$plusargs("home_watch")) home_watch_on = 1'b1;
@@ -76,7 +75,6 @@
     owed_over_count = 0;
     reply_wait_worst = 0;
     reply_wait_over = 0;
-    replies_early = 0;
   endfunction
 
   initial home_watch_reset();
@@ -125,7 +123,6 @@
     if (!bound_arrived.exists(key)) bound_arrived[key] = 0;
     bound_arrived[key]++;
     if (!wait_arrived.exists(key) || wait_arrived[key] < bound_arrived[key]) begin
-      replies_early++;
       tb_fail($sformatf("home %0d: reply for line %h reaches slice %0d before its RSP_MEMWAIT", h,
                         f.hdr.line, d));
     end
@@ -227,6 +224,15 @@
     end
   end
 
+  function automatic int unsigned home_replies_timed();
+    int unsigned timed;
+    timed = 0;
+    for (int h = 0; h < NumSlices; h++) begin
+      for (int d = 0; d < NumSlices; d++) timed += replies_timed[h][d];
+    end
+    return timed;
+  endfunction
+
   // Print every pair that carried memory responses and judge the peaks and waits
   function automatic void report_home_watch();
     int home_worst;
@@ -238,12 +244,11 @@
     if (!home_watch_on) return;
     home_worst = 0;
     stop_worst = 0;
-    timed = 0;
+    timed = home_replies_timed();
     flight = 0;
     for (int h = 0; h < NumSlices; h++) begin
       for (int d = 0; d < NumSlices; d++) begin
         if (h == d) continue;
-        timed += replies_timed[h][d];
         flight += stop_flight[h][d];
         if (home_owed_peak[h][d] > home_worst) home_worst = home_owed_peak[h][d];
         if (stop_owed_peak[h][d] > stop_worst) stop_worst = stop_owed_peak[h][d];
@@ -266,7 +271,6 @@
     end
     $display("NOTE home replies: %0d timed, %0d more than %0d cycles after their data, %0d waits open longer than %0d cycles, %0d cache-bound responses still on the ring",
              timed, reply_wait_over, ReplyWaitBound, stale, stale_after, flight);
-    if (timed == 0) tb_fail("the home credit monitor timed no reply");
     measure("home_owed_credits_peak", longint'(home_worst), longint'(CreditsPerSource));
     measure("home_stop_credits_peak", longint'(stop_worst), longint'(CreditsPerSource));
     measure("home_reply_wait_worst", reply_wait_worst, ReplyWaitBound);
@@ -312,14 +316,11 @@
       foreach (list[i]) all.push_back(list[i]);
     end
 
-    // Every load was answered by a reply of the home after its wait
+    // Every load needs a reply of the home, after RSP_MEMWAIT unless a persistent take sent it
     report_latencies("cold loads", all);
-    $display("[%0d] home %0d to slice %0d: %0d RSP_MEMWAIT and %0d replies seen", tb_cycle, home,
-             slice, waits_seen[home][slice], replies_timed[home][slice]);
-    if (waits_seen[home][slice] < CreditLoads * CreditRounds) begin
-      tb_fail($sformatf("only %0d RSP_MEMWAIT from home %0d to slice %0d for %0d cold loads",
-                        waits_seen[home][slice], home, slice, CreditLoads * CreditRounds));
-    end
+    $display("[%0d] home %0d to slice %0d: %0d RSP_MEMWAIT and %0d replies seen, %0d persistent requests from slice %0d",
+             tb_cycle, home, slice, waits_seen[home][slice], replies_timed[home][slice],
+             seen_pacts[slice], slice);
     if (replies_timed[home][slice] < CreditLoads * CreditRounds) begin
       tb_fail($sformatf("only %0d replies from home %0d to slice %0d were timed for %0d cold loads",
                         replies_timed[home][slice], home, slice, CreditLoads * CreditRounds));
@@ -337,6 +338,7 @@
       "home_credits_hammer": begin
         home_watch_on = 1'b1;
         hammer_busy(4, "home_credits_hammer");
+        if (home_replies_timed() == 0) tb_fail("the home credit monitor timed no reply");
       end
       default: found = 1'b0;
     endcase

@@ -118,6 +118,17 @@ module bhr_home_take
     return index;
   endfunction
 
+  function automatic slice_id_t lowest_slice(slice_mask_t mask);
+    slice_id_t index;
+    index = '0;
+    for (int i = NumSlices - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = slice_id_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
   // Take tracker, one entry per AXI read id
   rd_state_e [ReadEntries-1:0] rd_state_q;
   rd_state_e [ReadEntries-1:0] rd_state_d;
@@ -158,7 +169,7 @@ module bhr_home_take
     end
   end
 
-  // Offer takes for a reply credit
+  // Offer the oldest waiting response of each cache for a reply credit
   read_mask_t rs_read_want;
   read_mask_t rs_read_offered;
   read_idx_t  rs_pick_read;
@@ -192,27 +203,40 @@ module bhr_home_take
     assign rs_read_want[e] = !rs_read_offered[e] && tk_head[e] && !mw_held_q[e];
   end
 
-  // Rotate among takes, starting after the last one offered, so none waits forever
-  read_idx_t  rs_last_read_q;
-  read_mask_t rs_read_after;
-  read_idx_t  rs_pick_after;
-  read_idx_t  rs_pick_first;
+  // Rotate among caches, starting after the one offered last, so that between two offers of
+  // one cache's oldest response every other cache is offered at most once
+  slice_id_t   rs_last_dest_q;
+  slice_mask_t rs_dest_want;
+  slice_mask_t rs_dest_after;
+  slice_id_t   rs_pick_dest;
+  read_mask_t  rs_dest_read;
 
   always_comb begin
+    rs_dest_want = '0;
     for (int e = 0; e < ReadEntries; e++) begin
-      rs_read_after[e] = rs_read_want[e] && (read_idx_t'(e) > rs_last_read_q);
+      if (rs_read_want[e]) begin
+        rs_dest_want[rd_dest_q[e]] = 1'b1;
+      end
+    end
+    for (int d = 0; d < NumSlices; d++) begin
+      rs_dest_after[d] = rs_dest_want[d] && (slice_id_t'(d) > rs_last_dest_q);
     end
   end
 
-  assign rs_pick_after = lowest_read(rs_read_after);
-  assign rs_pick_first = lowest_read(rs_read_want);
-  assign rs_pick_read  = (rs_read_after != '0) ? rs_pick_after : rs_pick_first;
+  assign rs_pick_dest = (rs_dest_after != '0) ? lowest_slice(rs_dest_after) :
+      lowest_slice(rs_dest_want);
+
+  for (genvar e = 0; e < ReadEntries; e++) begin : g_dest_read
+    assign rs_dest_read[e] = rs_read_want[e] && (rd_dest_q[e] == rs_pick_dest);
+  end
+
+  assign rs_pick_read = lowest_read(rs_dest_read);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rs_last_read_q <= '0;
+      rs_last_dest_q <= '0;
     end else if (offer_load_i) begin
-      rs_last_read_q <= rs_pick_read;
+      rs_last_dest_q <= rs_pick_dest;
     end
   end
 
@@ -708,6 +732,7 @@ module bhr_home_take
     `BHR_ASSERT_ONEHOT0(home_ticket_one_head, heads, clk_i, rst_ni)
   end
   `BHR_ASSERT(home_offer_head, !offer_fire_i || tk_head[offer_idx_i], clk_i, rst_ni)
+  `BHR_ASSERT(home_offer_one_per_cache, !offer_want_o || $onehot(rs_dest_read), clk_i, rst_ni)
 
   `BHR_ASSERT(home_memwait_pick, memwait_q == (mw_held_q != '0), clk_i, rst_ni)
   `BHR_ASSERT(home_memwait_pick_lowest,

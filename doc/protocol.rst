@@ -300,26 +300,78 @@ home agent has the turn on the cycles between, whether it asks or not.
 Home agent
 ----------
 
-The home agent answers transient requests for memory. On ``REQ_GETS`` or
-``REQ_GETX`` for one of its lines it does the following:
+The home agent answers transient requests for memory. It accepts a
+``REQ_GETS`` or ``REQ_GETX`` for one of its lines while at least 5 takes of
+its take table are free and no persistent take is due. The table has one take
+per AXI read id, 64 in the default build. A request that the home does not
+accept comes round the ring again, or waits in the ring stop when it comes
+from the home's own slice. For an accepted request the home does the
+following:
 
 1. If the memory-token filter shows the line at zero, a take of the line is
    already in flight, or its persistent table has a valid entry for the
    line, it drops the request.
-2. Otherwise it waits for two free credits toward the requester's cache (one
-   for ``RSP_MEMWAIT``, one for the reply) and leaves the request on the
-   ring until it has them.
-3. It sends ``RSP_MEMWAIT``, then issues the take.
-4. When the take returns OKAY with tokens, it sends one ``RSP_TOK`` with
+2. Otherwise it allocates a take and issues the read at once. The take's
+   ``RSP_MEMWAIT`` waits for a credit toward the requester's cache and is
+   then sent.
+3. When the read returns OKAY with tokens, the reply is one ``RSP_TOK`` with
    ``memory`` set and memory's tokens, with data only if the owner token came
-   back. With no tokens it sends ``RSP_MEMDONE``. On a read error it sends
-   ``RSP_TOK`` with ``memory`` and ``error`` set and ``count`` 0.
+   back. With no tokens it is ``RSP_MEMDONE``. On a read error it is
+   ``RSP_TOK`` with ``memory`` and ``error`` set and ``count`` 0. The reply
+   waits for a credit toward the requester's cache and is sent after the
+   take's ``RSP_MEMWAIT``.
 
-The home sends its responses to one cache in order, and the ring keeps them
-in order because a unicast takes a fixed route and a response always sinks.
-The MSHR relies on this. ``RSP_MEMWAIT`` always arrives before the reply to
-the same take, so a reply that ends the wait can never be overtaken by the
-wait it ends.
+No credit is held across a take. Each response of a take waits for its own
+credit, and the responses that wait toward one cache take its credits in the
+order in which they became ready:
+
+* An ``RSP_MEMWAIT`` becomes ready when its take is allocated.
+* A reply becomes ready when its data is back and its ``RSP_MEMWAIT`` has
+  taken its credit, whichever comes later. The reply of a persistent take,
+  which has no ``RSP_MEMWAIT``, becomes ready when its data is back.
+* Of the responses toward one cache that become ready in the same cycle, a
+  reply whose data arrived comes first, then a reply whose ``RSP_MEMWAIT``
+  took its credit, then the ``RSP_MEMWAIT`` of a new take.
+
+Only the oldest waiting response toward each cache is offered for a credit,
+so a credit freed toward a cache goes to the response that became ready
+first. The home has one reservation register. It offers these oldest
+responses in rotation by take, starting after the take it offered last, and
+alternates with the forward reservations for persistent winners while both
+wait. An offer stays up for two cycles, one on each turn of a shared last
+credit, unless it is granted in the first, and then gives way. A granted offer
+takes a credit toward the destination and a slot in the ring stop's home reply
+queue, which holds 12 responses. A reply is offered only after its
+``RSP_MEMWAIT`` has been sent.
+
+A response toward a cache that has ``k`` responses ahead of it toward that
+cache takes its credit within ``(k + 1)(F + D)`` cycles of becoming ready. A
+take has at most one waiting response, so ``k`` <= 63 and the wait is at most
+``64(F + D)``. After the response ahead of it takes its credit, it waits at
+most ``D`` for a free credit and at most ``F`` for an offer, and an offer
+covers both turns of a shared last credit. The two terms are as follows:
+
+* ``F`` is the longest time from one offer of a waiting oldest response to
+  its next. At most the other 63 takes are offered in between, each for at
+  most two cycles and after at most one forward offer of two cycles, so ``F``
+  = 64 × 2 × 2 = 256. While the oldest responses toward the other caches take
+  no credit, only one response of each of the 7 other caches can be offered
+  in between, and ``F`` is 8 × 2 × 2 = 32.
+* ``D`` is the longest time until a credit toward the cache is free on an
+  offer and the home reply queue has room. The slice holds
+  ``CreditsPerSource`` credits toward the cache, and each credit in use comes
+  back within one credit loop, which covers the wait in the ring stop, the
+  crossing, the pop at the cache and the credit's way back. This assumes that
+  the cache pops its responses as they arrive, and that the stop's cache
+  side, which takes credits toward the cache only for its own replies, does
+  not take every credit freed while a home response waits. Neither is
+  derived, so ``D`` has no figure.
+
+The ring keeps the responses of one slice to one cache in the order in which
+they enter its ring stop, because a unicast takes a fixed route and a
+response always sinks. The MSHR relies on this. ``RSP_MEMWAIT`` always
+arrives before the reply to the same take, so a reply that ends the wait can
+never be overtaken by the wait it ends.
 
 A write-back or token-only return that reaches the home is accepted into its
 write queue and written to memory. With a valid persistent entry for the line
@@ -361,11 +413,14 @@ on a ``REQ_PDEACT`` that makes another entry the winner, and after writing a
 return that arrived while an entry was valid. A take that still waits for a
 take slot when its winner deactivates is dropped, and the new winner's take
 collects the same tokens. This also holds when the new winner is the home's
-own slice. The take waits for a free take slot and for one free credit toward
-the winner. Its reply goes to the slice that was the winner when the take was
-issued, which passes the tokens on if it is no longer the winner. A take that
-finds no tokens sends nothing. A read error sends the error ``RSP_TOK``, which
-ends the winner's persistent request.
+own slice. The take waits only for a free take slot, and while it waits the
+home accepts no transient request. The read is then issued at once, and the
+reply waits for a credit toward the winner in the same order as every other
+response toward that cache. The reply goes to the slice that was the winner
+when the take was issued, which passes the tokens on if it is no longer the
+winner. A take that finds no tokens sends nothing and takes no place in the
+order. A read error sends the error ``RSP_TOK``, which ends the winner's
+persistent request.
 
 Timeout, retry and backoff
 --------------------------
@@ -554,6 +609,11 @@ following quantities.
      - longest time a transient request waits in the request register for
        the ring stop, which depends on ring traffic
      - 1 on an idle ring, 51 in the testbench's check
+   * - ``Q``
+     - longest time from a home response becoming ready until its ring stop
+       injects it, ``64(F + D) + 1,872`` with ``F`` and ``D`` as under Home
+       agent
+     - 18,256 + 64 ``D``, left out of the figures
 
 The bound is built from six steps.
 
@@ -572,20 +632,22 @@ The bound is built from six steps.
    request register, and each group is loaded in rotation, so a request waits
    for at most ``2N - 1`` other loads and the ring stop takes it within
    ``S = 2N a`` cycles. The first attempt then waits ``t`` cycles, held by
-   ``RSP_MEMWAIT`` for at most the ``M + L`` cycles until memory's reply
-   arrives. Each of the ``r`` retries waits up to ``b`` cycles of backoff,
-   ``S`` cycles for the ring stop and ``t`` cycles of timeout, so
-   ``E = (r + 1)(S + t) + r b + M + L``.
-3. Hand-off. A winner collects every token within ``2L + M`` (its
+   ``RSP_MEMWAIT`` for at most the ``M + Q + L`` cycles until memory's reply
+   arrives. The reply is ready once its data is back, because its
+   ``RSP_MEMWAIT`` took its credit before it arrived. Each of the ``r``
+   retries waits up to ``b`` cycles of backoff, ``S`` cycles for the ring
+   stop and ``t`` cycles of timeout, so
+   ``E = (r + 1)(S + t) + r b + M + Q + L``.
+3. Hand-off. A winner collects every token within ``2L + M + Q`` (its
    ``REQ_PACT`` reaches each holder within ``L``, their tokens come back
-   within ``L``, and memory's come back within ``M + L`` of the home's
+   within ``L``, and memory's come back within ``M + Q + L`` of the home's
    take). Its hold starts after at most two other holds. A hold pass takes
    at least 3 cycles and longer behind a read-merge-write or ring responses,
    and a hold also waits for the replays of its parked requests and for
    response slots, which the port's response arbitration and backpressure
    stretch. No derivation bounds this, so the bound takes a hold of
    ``8(H + 1)`` cycles, 8 a pass, as an assumption. Its ``REQ_PDEACT``
-   reaches every slice within ``L``, so ``h = 3L + M + 24(H + 1)``.
+   reaches every slice within ``L``, so ``h = 3L + M + Q + 24(H + 1)``.
 4. Persistent request. Because of marking, at most ``C - 1`` other
    persistent requests for the line complete ahead of it, so it completes
    within ``P = C h`` of its activation. A slice runs one persistent request
@@ -615,19 +677,32 @@ The bound is built from six steps.
 
 The bound for any request is then ``B = A + 2R + W``. With the registers at
 reset, ``M`` = 150 and ``a`` = 1, ``E`` = 920, ``h`` = 618, ``P`` = 2,472 and
-``B`` = 318,768 cycles. The term ``N P``, the queue for the slice's persistent
-slot, dominates. It matters only when many MSHRs of one slice escalate on
-lines that other chiplets contend for. The hammer target of 2,000 cycles is a
+``B`` = 318,768 cycles. These figures leave out ``Q``, the home's wait to send
+a response in its turn, because ``D`` has no figure, and each cycle of ``Q``
+adds ``2 + 2NC`` = 514 cycles to ``B``. They also leave out the wait of a
+persistent take for a take slot, which ends when earlier takes finish. The
+term ``N P``, the queue for the slice's persistent slot, dominates. It matters
+only when many MSHRs of one slice escalate on lines that other chiplets
+contend for. The hammer target of 2,000 cycles is a
 separate figure for the hammer traffic, where a slice has at most 2 lines in
 its persistent queue.
 
 The ring stop takes a request within 51 cycles while no stop refuses a flit
 that it reserved a slot for: it reserves a slot after 8 cycles of waiting, at
 most one reservation of each other stop is ahead of it, and the slot comes
-round within a lap. A flit that a full snoop queue or a home waiting for
-credits refuses keeps its slot, so no figure for ``a`` is derived under
+round within a lap. A flit that a full snoop queue or a home without free
+takes refuses keeps its slot, so no figure for ``a`` is derived under
 traffic. The system testbench checks every request against ``B`` with ``a`` =
-51, which gives 357,168 cycles at reset values.
+51 and ``Q`` left out, which gives 357,168 cycles at reset values.
+
+In ``Q``, ``64(F + D)`` is the wait for a credit and a slot in the home reply
+queue, as the Home agent section gives it. A response flit always sinks, so
+the same reservation rule injects a response within 51 cycles, and its tail
+follows in the next cycle. The stop's response lane on each ring serves the
+cache side's replies, the home reply queue and the eviction queue in
+rotation, so the head of the home reply queue leaves within 3 × 52 = 156
+cycles, and a response that holds a slot in the queue leaves within
+12 × 156 = 1,872 cycles.
 
 A request that waits for a free MSHR, or for a way of its set that no MSHR
 holds, is replayed when any MSHR retires. Such a replay is not ordered
@@ -718,7 +793,11 @@ Dependencies between message classes run one way:
 
 1. A request (transient or persistent) waits only on response credits.
 2. The cache agent waits only on home credits, and only to return tokens.
-3. The home agent waits only on AXI, which always drains.
+3. The home agent waits on AXI, which always drains, and on response credits
+   toward caches. A cache returns those credits as it pops the
+   responses, which waits at most on credits toward home agents, and a home
+   agent pops its own responses into its write queue or onto a forward
+   credit that it already holds.
 4. Responses always sink, because credits are reserved before they are sent.
 5. Credits always sink.
 
@@ -1018,11 +1097,13 @@ CE-2: parked store passes a later target in the hold
 CE-3: home responses overflow the requester's buffer
    Stimulus: slice 0 misses, and the home answers each attempt with
    ``RSP_MEMWAIT`` and an error reply while slice 0 does not eject its
-   responses. Expected: the home accepts no further transient request from
-   slice 0 until it holds two credits toward it, and no response is ever
-   dropped. Resolution: the home reserves the credits for ``RSP_MEMWAIT`` and
-   the reply before it accepts a transient request, and one credit toward the
-   winner before a persistent take.
+   responses. Expected: the home sends no response toward slice 0 without a
+   credit, so none is dropped. The responses waiting toward slice 0 take the
+   freed credits in the order they became ready, each reply after its
+   ``RSP_MEMWAIT``, and the home goes on accepting slice 0's requests while
+   its take table has room. Resolution: each ``RSP_MEMWAIT`` and reply waits
+   for its own credit toward the destination cache, and no request is refused
+   for lack of credits.
 
 CE-4: filter set while a return races the take
    Stimulus: memory holds every token but one, which slice 2 holds. Slice 0

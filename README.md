@@ -226,7 +226,12 @@ Slice:
   ring stop's wait for a transient request has no figure under traffic, because a flit that a
   stop refuses keeps its reserved slot, and the testbench checks with 51 cycles. A hold is taken as 8 cycles a pass, but it also waits for the replays of its
   parked requests and for response slots. An assertion of that figure failed in the same-line
-  stress runs with response backpressure.
+  stress runs with response backpressure. The figure also leaves out the home's wait to send a
+  response in its turn, because that wait assumes that caches pop their responses as they arrive
+  and that a stop's cache side does not take every freed credit.
+- The home's lookup does not drop a transient request for a line that has a valid persistent
+  entry, although the Home agent section of the protocol specification says it does, so memory's
+  tokens go to the requester, which passes them on to the persistent winner.
 - A request waiting for a free MSHR or a free way is not ordered against newer requests, so the
   request bound does not strictly cover it.
 - The MSHR ends a MEMWAIT hold of its timer on any update of its line, not only on memory's

@@ -361,3 +361,71 @@ hold are listed with severity none.
      - none
      - None needed.
      - ``fe_park``, ``fe_park_order``, ``fe_release``
+
+Home response order
+-------------------
+
+The change that gives a home's responses toward one cache its credits in the order they became
+ready was worked through the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - HO-1
+     - One slice sends 96 loads to distinct cold lines homed at a slice of the same parity, in
+       three rounds, with a 150-cycle memory and 8-cycle crossings. The take table offered its
+       waiting responses for a credit in rotation by take, and a credit freed toward the slice
+       went to whichever offer was up, so a reply missed every freed credit while others kept
+       coming. Replies waited 1,140 to 2,576 cycles after their data, and a load in the hammer
+       took 2,438 cycles against the 2,000-cycle target.
+     - high
+     - Responses waiting toward one cache take its credits in the order they became ready, and
+       only the oldest toward each cache is offered.
+     - ``sys_home_credits``, ``sys_home_credits_hammer``, ``home_order``
+   * - HO-2
+     - The home holds both credits of a transient take from admission, as the steps under Home
+       agent in the protocol specification said before this change. With four credits per
+       source, one requester has at most three takes in flight at one home, and the worst
+       request of the busy hammer took 2,557 cycles against 2,000.
+     - high
+     - Rejected. No credit is held across a take, and the specification's steps describe the
+       ordered wait.
+     - ``make test TESTS=sys_hammer_busy`` on a build that held the credits
+   * - HO-3
+     - A reply's data returns before its ``RSP_MEMWAIT`` has a credit. Placed in the order when
+       its data arrived, the reply could take a credit ahead of its ``RSP_MEMWAIT``.
+     - high
+     - The reply takes its place in the order when its ``RSP_MEMWAIT`` takes its credit, and it
+       is offered only after the ``RSP_MEMWAIT`` has been sent, so it never passes it.
+     - ``home_depth``, which fails a memory reply pushed without a ``MEMWAIT`` before it
+   * - HO-4
+     - Two responses toward one cache become ready in the same cycle, for example a reply whose
+       data arrives and the ``RSP_MEMWAIT`` of a new take. Both could get the same place, or
+       one could be skipped and never served.
+     - high
+     - Places given in one cycle follow a fixed order: a reply whose data arrived, a reply whose
+       ``RSP_MEMWAIT`` took its credit, then a new take's ``RSP_MEMWAIT``.
+     - ``home_random_2``, ``home_random_3``, with the take table's assertion of one oldest
+       response per cache
+   * - HO-5
+     - A persistent take finds no tokens and sends nothing. A place in the order for it would
+       never be served and would stop every later response toward the winner.
+     - high
+     - A take that finds nothing takes no place in the order and has no reply.
+     - ``home_random_1`` to ``_3``, ``home_persistent``
+   * - HO-6
+     - A transient request for a line that has a valid persistent entry at its home is not
+       dropped by the lookup, although step 1 under Home agent in the protocol specification says
+       it is. The take's tokens go to the requester, which passes them on to the winner, so no
+       token is lost, but the winner can wait for the requester's hold. The message model drops
+       such a request, as the specification does, so it does not check this path.
+     - medium
+     - Not changed. The RTL and the specification disagree, and the case is listed as a known
+       issue.
+     - none

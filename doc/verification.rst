@@ -1187,7 +1187,9 @@ their tokens, memory must hold all of them.
      - Returns that race takes, before and after them and while a reply waits for a credit.
    * - ``home_depth``
      - A burst of misses fills the take table while one requester has no credits. R must never
-       wait, and the held replies must follow the credits.
+       wait, no reply may go toward that requester, and every other requester must be answered.
+       When its credits come back, its held replies take them in the order they became ready,
+       and every one must be sent.
    * - ``home_read_error``, ``home_write_error``
      - Read errors on transient and persistent takes give error TOKs and leave memory's tokens,
        and a failed write-back still counts its tokens.

@@ -336,7 +336,7 @@ order in which they became ready:
 Only the oldest waiting response toward each cache is offered for a credit,
 so a credit freed toward a cache goes to the response that became ready
 first. The home has one reservation register. It offers these oldest
-responses in rotation by take, starting after the take it offered last, and
+responses in rotation by cache, starting after the cache it offered last, and
 alternates with the forward reservations for persistent winners while both
 wait. An offer stays up for two cycles, one on each turn of a shared last
 credit, unless it is granted in the first, and then gives way. A granted offer
@@ -352,11 +352,9 @@ most ``D`` for a free credit and at most ``F`` for an offer, and an offer
 covers both turns of a shared last credit. The two terms are as follows:
 
 * ``F`` is the longest time from one offer of a waiting oldest response to
-  its next. At most the other 63 takes are offered in between, each for at
-  most two cycles and after at most one forward offer of two cycles, so ``F``
-  = 64 × 2 × 2 = 256. While the oldest responses toward the other caches take
-  no credit, only one response of each of the 7 other caches can be offered
-  in between, and ``F`` is 8 × 2 × 2 = 32.
+  its next. Each of the 7 other caches is offered at most once in between,
+  each offer lasts at most two cycles, and each can follow one forward offer
+  of two cycles, so ``F`` = 8 × 2 × 2 = 32.
 * ``D`` is the longest time until a credit toward the cache is free on an
   offer and the home reply queue has room. The slice holds
   ``CreditsPerSource`` credits toward the cache, and each credit in use comes
@@ -613,7 +611,7 @@ following quantities.
      - longest time from a home response becoming ready until its ring stop
        injects it, ``64(F + D) + 1,872`` with ``F`` and ``D`` as under Home
        agent
-     - 18,256 + 64 ``D``, left out of the figures
+     - 3,920 + 64 ``D``, left out of the figures
 
 The bound is built from six steps.
 

@@ -1205,6 +1205,258 @@ module bhr_home_tb;
     end
   endtask
 
+  // Wait for the cycle in which a new offer toward a cache has been up for a number of cycles,
+  // sampled at the falling edge so that the next rising edge is the one that follows
+  task automatic wait_offer_cycle(slice_id_t dest, int unsigned up);
+    int unsigned run;
+    int unsigned waited;
+    bit gap;
+    run = 0;
+    waited = 0;
+    gap = 1'b0;
+    forever begin
+      @(negedge clk);
+      run = (rsv_valid && (rsv_dest == dest)) ? run + 1 : 0;
+      gap |= (run == 0);
+      if (gap && (run == up)) begin
+        return;
+      end
+      if (waited == PushTimeout) begin
+        fail($sformatf("no offer toward %0d stayed up %0d cycles", dest, up));
+        return;
+      end
+      waited++;
+    end
+  endtask
+
+  // Cycle of the last read beat of each line's latest take
+  line_t ar_line_of_id[int unsigned];
+  longint unsigned r_last_cycle[line_t];
+
+  always @(posedge clk) begin
+    if (rst_ni && axi_arvalid && axi_arready) begin
+      ar_line_of_id[int'(axi_arid)] = addr_line(axi_araddr);
+    end
+    if (rst_ni && axi_rvalid && axi_rready && axi_rlast) begin
+      r_last_cycle[ar_line_of_id[int'(axi_rid)]] = cycle;
+    end
+  end
+
+  function automatic int find_push(slice_id_t dest, line_t line, ring_rsp_kind_e kind,
+                                   int unsigned start);
+    for (int i = int'(start); i < push_log.size(); i++) begin
+      if ((push_log[i].hdr.dest == dest) && (push_log[i].hdr.line == line)
+          && (push_log[i].hdr.kind == kind)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Caches 0 and 1 take two lines, slices 4 and 5 win them, and the home holds a forward
+  // credit toward each winner, so that two returns become two forwards in a row
+  task automatic arm_forwards();
+    rsp_pkt_t packet;
+    int unsigned start;
+    int unsigned waited;
+    start = push_log.size();
+    send_req(REQ_GETX, lines[0], 0);
+    send_req(REQ_GETX, lines[1], 1);
+    wait_push(0, lines[0], RSP_TOK, packet, start);
+    wait_push(1, lines[1], RSP_TOK, packet, start);
+    drain();
+    pact(4, lines[0]);
+    pact(5, lines[1]);
+    waited = 0;
+    while (((reserved[4] != 1) || (reserved[5] != 1)) && (waited < PushTimeout)) begin
+      tick();
+      waited++;
+    end
+    if ((reserved[4] != 1) || (reserved[5] != 1)) begin
+      fail($sformatf("forward credits toward 4 and 5: %0d and %0d", reserved[4], reserved[5]));
+    end
+  endtask
+
+  // Return both lines. Queued at a falling edge, they are forwarded in the second and third
+  // cycles after it.
+  task automatic fire_forwards();
+    return_all(0, lines[0], 1'b1);
+    return_all(1, lines[1], 1'b1);
+  endtask
+
+  task automatic disarm_forwards();
+    wait_held(4, lines[0], Tokens);
+    wait_held(5, lines[1], Tokens);
+    pdeact(4);
+    pdeact(5);
+  endtask
+
+  // Two MEMWAITs toward one cache leave in the order their requests were accepted, also when
+  // two forwards hold the push port while both are waiting there
+  task automatic test_memwait_order();
+    localparam slice_id_t Dest = 6;
+    localparam slice_id_t Filler = 3;
+    rsp_pkt_t packet;
+    int unsigned start;
+    int first;
+    int second;
+
+    $display("memwait order: forward credits held toward slices 4 and 5");
+    arm_forwards();
+
+    $display("memwait order: first take toward %0d above a take that frees the lowest entry",
+             Dest);
+    rsv_blocked_q[Dest] <= 1'b1;
+    start = push_log.size();
+    send_req(REQ_GETS, lines[2], Filler);
+    tick(20);
+    send_req(REQ_GETS, lines[3], Dest);
+    wait_push(Filler, lines[2], RSP_TOK, packet, start);
+    tick(5);
+    $display("memwait order: second take toward %0d in the freed entry", Dest);
+    send_req(REQ_GETS, lines[4], Dest);
+    tick(20);
+
+    $display("memwait order: credit toward %0d back as two forwards take the push port", Dest);
+    wait_offer_cycle(Dest, 1);
+    fire_forwards();
+    @(posedge clk);
+    #1;
+    rsv_blocked_q[Dest] = 1'b0;
+
+    wait_push(Dest, lines[3], RSP_MEMWAIT, packet, start);
+    wait_push(Dest, lines[4], RSP_MEMWAIT, packet, start);
+    first = find_push(Dest, lines[3], RSP_MEMWAIT, start);
+    second = find_push(Dest, lines[4], RSP_MEMWAIT, start);
+    $display("memwait order: MEMWAIT of the first request pushed %0d, of the second %0d", first,
+             second);
+    if (second < first) begin
+      fail($sformatf("MEMWAIT for line %h pushed toward %0d before the earlier one for line %h",
+                     lines[4], Dest, lines[3]));
+    end
+    wait_push(Dest, lines[3], RSP_TOK, packet, start);
+    wait_push(Dest, lines[4], RSP_TOK, packet, start);
+    disarm_forwards();
+  endtask
+
+  // Two replies toward one cache leave in the order their data returned, also when two
+  // forwards hold the push port while both are waiting behind another reply
+  task automatic test_reply_order();
+    localparam slice_id_t Dest = 6;
+    localparam slice_id_t Filler = 3;
+    rsp_pkt_t packet;
+    int unsigned start;
+    int first;
+    int second;
+
+    $display("reply order: forward credits held toward slices 4 and 5");
+    arm_forwards();
+
+    $display("reply order: first take toward %0d above a take that frees the lowest entry",
+             Dest);
+    start = push_log.size();
+    send_req(REQ_GETS, lines[2], Filler);
+    tick(100);
+    send_req(REQ_GETS, lines[3], Dest);
+    wait_push(Filler, lines[2], RSP_TOK, packet, start);
+    tick(5);
+    $display("reply order: second take toward %0d in the freed entry, and one toward %0d",
+             Dest, Filler);
+    send_req(REQ_GETS, lines[4], Dest);
+    send_req(REQ_GETS, lines[5], Filler);
+    wait_push(Dest, lines[3], RSP_MEMWAIT, packet, start);
+    wait_push(Dest, lines[4], RSP_MEMWAIT, packet, start);
+    wait_push(Filler, lines[5], RSP_MEMWAIT, packet, start);
+    if (r_last_cycle.exists(lines[3]) || r_last_cycle.exists(lines[4])) begin
+      fail("read data toward the held cache returned before both MEMWAITs left");
+    end
+    rsv_blocked_q[Dest] <= 1'b1;
+    rsv_blocked_q[Filler] <= 1'b1;
+    tick(400);
+    if (!r_last_cycle.exists(lines[3]) || !r_last_cycle.exists(lines[4])
+        || (r_last_cycle[lines[3]] >= r_last_cycle[lines[4]])) begin
+      fail("read data of the first take toward the held cache did not return first");
+    end
+    if ((find_push(Dest, lines[3], RSP_TOK, start) >= 0)
+        || (find_push(Dest, lines[4], RSP_TOK, start) >= 0)) begin
+      fail("reply pushed toward a cache without a credit");
+    end
+
+    $display("reply order: credits back as two forwards take the push port");
+    wait_offer_cycle(Filler, 2);
+    fire_forwards();
+    rsv_blocked_q[Filler] = 1'b0;
+    @(posedge clk);
+    #1;
+    rsv_blocked_q[Dest] = 1'b0;
+
+    wait_push(Dest, lines[3], RSP_TOK, packet, start);
+    wait_push(Dest, lines[4], RSP_TOK, packet, start);
+    wait_push(Filler, lines[5], RSP_TOK, packet, start);
+    first = find_push(Dest, lines[3], RSP_TOK, start);
+    second = find_push(Dest, lines[4], RSP_TOK, start);
+    $display("reply order: reply with the earlier data pushed %0d, the later one %0d", first,
+             second);
+    if (second < first) begin
+      fail($sformatf("reply for line %h pushed toward %0d before the earlier one for line %h",
+                     lines[4], Dest, lines[3]));
+    end
+    disarm_forwards();
+  endtask
+
+  // A waiting MEMWAIT is offered at least once every 2 x 2 x NumSlices cycles, whatever the
+  // other caches' responses: seven caches fill the table, one more waits at its top entry
+  task automatic test_offer_gap();
+    localparam slice_id_t Late = 7;
+    localparam int unsigned Others = 7;
+    localparam int unsigned Fill = 56;
+    localparam int unsigned GapBound = 2 * 2 * NumSlices;
+    line_t burst[$];
+    line_t late[$];
+    rsp_pkt_t packet;
+    int unsigned start;
+    int unsigned gap;
+
+    add_burst(burst, line_t'(41'h0_3131_0000), 7, Fill);
+    add_burst(late, line_t'(41'h0_4141_0000), 7, 1);
+
+    $display("offer gap: %0d takes of slices 0 to %0d, then one of slice %0d, credits held",
+             Fill, Others - 1, Late);
+    for (int s = 0; s < NumSlices; s++) begin
+      rsv_blocked_q[s] <= 1'b1;
+    end
+    start = push_log.size();
+    foreach (burst[i]) begin
+      send_req(REQ_GETS, burst[i], slice_id_t'(i % Others));
+    end
+    send_req(REQ_GETS, late[0], Late);
+
+    // Let the late MEMWAIT be offered once without a credit, then free every credit
+    wait_offer_cycle(Late, 1);
+    while (rsv_valid && (rsv_dest == Late)) begin
+      @(negedge clk);
+    end
+    for (int s = 0; s < NumSlices; s++) begin
+      rsv_blocked_q[s] = 1'b0;
+    end
+    gap = 0;
+    while (!(rsv_valid && (rsv_dest == Late)) && (gap < PushTimeout)) begin
+      @(negedge clk);
+      gap++;
+    end
+    $display("offer gap: slice %0d offered again after %0d cycles, %0d credits toward it free",
+             Late, gap, credits_free_q[Late]);
+    if (gap > GapBound) begin
+      fail($sformatf("MEMWAIT toward %0d not offered for %0d cycles, bound %0d", Late, gap,
+                     GapBound));
+    end
+
+    foreach (burst[i]) begin
+      wait_push(slice_id_t'(i % Others), burst[i], RSP_TOK, packet, start);
+    end
+    wait_push(Late, late[0], RSP_TOK, packet, start);
+  endtask
+
   // Persistent requests of the random test
   localparam int unsigned PersistentBound = 6000;
   slice_id_t active_line_slice[line_t];
@@ -1492,6 +1744,9 @@ module bhr_home_tb;
       "depth": test_depth();
       "random": test_random(random_cycles);
       "reset": test_reset();
+      "memwait_order": test_memwait_order();
+      "reply_order": test_reply_order();
+      "offer_gap": test_offer_gap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     final_checks();

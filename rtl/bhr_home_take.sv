@@ -193,6 +193,8 @@ module bhr_home_take
   read_mask_t tk_valid_q;
   read_mask_t tk_valid_d;
   read_mask_t tk_head;
+  slice_mask_t sent_pend_q;
+  slice_mask_t sent_pend_d;
 
   for (genvar e = 0; e < ReadEntries; e++) begin : g_ticket_head
     assign tk_head[e] = tk_valid_q[e] && (tk_q[e] == tk_serve_q[rd_dest_q[e]]);
@@ -200,7 +202,8 @@ module bhr_home_take
 
   // A reply is offered only after its MEMWAIT has gone, so the two arrive in order
   for (genvar e = 0; e < ReadEntries; e++) begin : g_rsv_want
-    assign rs_read_want[e] = !rs_read_offered[e] && tk_head[e] && !mw_held_q[e];
+    assign rs_read_want[e] = !rs_read_offered[e] && tk_head[e] && !mw_held_q[e]
+                             && !sent_pend_q[rd_dest_q[e]];
   end
 
   // Rotate among caches, starting after the one offered last, so that between two offers of
@@ -208,6 +211,8 @@ module bhr_home_take
   slice_id_t   rs_last_dest_q;
   slice_mask_t rs_dest_want;
   slice_mask_t rs_dest_after;
+  slice_id_t   rs_dest_next;
+  slice_id_t   rs_dest_first;
   slice_id_t   rs_pick_dest;
   read_mask_t  rs_dest_read;
 
@@ -223,8 +228,9 @@ module bhr_home_take
     end
   end
 
-  assign rs_pick_dest = (rs_dest_after != '0) ? lowest_slice(rs_dest_after) :
-      lowest_slice(rs_dest_want);
+  assign rs_dest_next  = lowest_slice(rs_dest_after);
+  assign rs_dest_first = lowest_slice(rs_dest_want);
+  assign rs_pick_dest  = (rs_dest_after != '0) ? rs_dest_next : rs_dest_first;
 
   for (genvar e = 0; e < ReadEntries; e++) begin : g_dest_read
     assign rs_dest_read[e] = rs_read_want[e] && (rd_dest_q[e] == rs_pick_dest);
@@ -520,8 +526,8 @@ module bhr_home_take
   // Tickets: replies whose data arrives after their MEMWAIT's credit, replies whose MEMWAIT
   // takes its credit after the data, and MEMWAIT of new transient takes, in that order
   logic      [TicketSources-1:0] tk_issue;
-  read_idx_t                     tk_entry  [TicketSources];
-  slice_id_t                     tk_dest   [TicketSources];
+  read_idx_t                     tk_entry [TicketSources];
+  slice_id_t                     tk_dest  [TicketSources];
 
   assign tk_issue[0] = r_last && !r_drop
       && (!mw_want_q[r_idx] || (offer_fire_i && offer_memwait_i && (offer_idx_i == r_idx)));
@@ -545,12 +551,53 @@ module bhr_home_take
       tk_serve_d[rd_dest_q[offer_idx_i]] = tk_serve_q[rd_dest_q[offer_idx_i]] + 1'b1;
     end
 
+    // Number the tickets of one cycle side by side, each after the earlier ones of its cache
     for (int k = 0; k < TicketSources; k++) begin
+      ticket_t ahead;
+      ahead = '0;
+      for (int j = 0; j < k; j++) begin
+        if (tk_issue[j] && (tk_dest[j] == tk_dest[k])) begin
+          ahead = ahead + 1'b1;
+        end
+      end
       if (tk_issue[k]) begin
         tk_valid_d[tk_entry[k]] = 1'b1;
-        tk_d[tk_entry[k]] = tk_next_d[tk_dest[k]];
-        tk_next_d[tk_dest[k]] = tk_next_d[tk_dest[k]] + 1'b1;
+        tk_d[tk_entry[k]] = tk_next_q[tk_dest[k]] + ahead;
       end
+    end
+
+    for (int d = 0; d < NumSlices; d++) begin
+      ticket_t issued;
+      issued = '0;
+      for (int k = 0; k < TicketSources; k++) begin
+        if (tk_issue[k] && (tk_dest[k] == slice_id_t'(d))) begin
+          issued = issued + 1'b1;
+        end
+      end
+      tk_next_d[d] = tk_next_q[d] + issued;
+    end
+  end
+
+  // A cache's next response is offered only after the one before it has been pushed, because
+  // held MEMWAIT and replies leave the push port lowest entry first
+  always_comb begin
+    sent_pend_d = sent_pend_q;
+    if (push_memwait) begin
+      sent_pend_d[memwait_dest] = 1'b0;
+    end
+    if (push_reply) begin
+      sent_pend_d[rep_dest] = 1'b0;
+    end
+    if (offer_fire_i) begin
+      sent_pend_d[rd_dest_q[offer_idx_i]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_pend_q <= '0;
+    end else begin
+      sent_pend_q <= sent_pend_d;
     end
   end
 
@@ -732,6 +779,9 @@ module bhr_home_take
     `BHR_ASSERT_ONEHOT0(home_ticket_one_head, heads, clk_i, rst_ni)
   end
   `BHR_ASSERT(home_offer_head, !offer_fire_i || tk_head[offer_idx_i], clk_i, rst_ni)
+  `BHR_ASSERT(home_offer_sent, !offer_fire_i || !sent_pend_q[rd_dest_q[offer_idx_i]], clk_i, rst_ni)
+  `BHR_ASSERT(home_sent_pending, !push_memwait || sent_pend_q[memwait_dest], clk_i, rst_ni)
+  `BHR_ASSERT(home_sent_pending_reply, !push_reply || sent_pend_q[rep_dest], clk_i, rst_ni)
   `BHR_ASSERT(home_offer_one_per_cache, !offer_want_o || $onehot(rs_dest_read), clk_i, rst_ni)
 
   `BHR_ASSERT(home_memwait_pick, memwait_q == (mw_held_q != '0), clk_i, rst_ni)

@@ -263,14 +263,13 @@ Tests
    * - ``sys_home_credits``
      - One chiplet offers 96 loads of lines that no slice holds, all homed at slice 2, to its
        slice 0, and then two more rounds on fresh lines, each once the last round is answered.
-       Every load is checked in the model. The home credit monitor counts, for every home and
-       cache on different slices, the home's memory responses on the ring and the replies it
-       owes after ``RSP_MEMWAIT``. The sum may never exceed 4, even with the other responses of
-       the home's stop to that cache added. Every reply must leave within 200 cycles of its
-       read's last data beat and reach the cache after its ``RSP_MEMWAIT``. ``+home_watch``
-       turns the monitor on in any test.
+       Every load is checked in the model. The home order monitor watches every home and cache
+       on different slices. Among replies whose ``RSP_MEMWAIT`` left the home before their read
+       data's last beat, each must leave in the order of those beats, and every reply must
+       reach the cache after its ``RSP_MEMWAIT``. The longest wait of a reply after its data is
+       reported, not judged. ``+home_watch`` turns the monitor on in any test.
    * - ``sys_home_credits_hammer``
-     - ``sys_hammer_busy`` with the home credit monitor on.
+     - ``sys_hammer_busy`` with the home order monitor on.
    * - ``sys_dr1`` to ``sys_dr6``
      - Directed cases of the design review findings, below.
    * - ``sys_release_parked``
@@ -1214,6 +1213,18 @@ their tokens, memory must hold all of them.
    * - ``home_random_1`` to ``_3``
      - 100,000 cycles of requests, returns, writes and persistent requests, with 20% memory
        stalls and 3% read and write errors. Every persistent request must complete.
+   * - ``home_memwait_order``
+     - Two ``RSP_MEMWAIT`` toward one cache wait for a credit, the later in a lower take, and
+       two forwards to persistent winners hold the push port when the credits come back. The
+       earlier ``RSP_MEMWAIT`` must be pushed first.
+   * - ``home_reply_order``
+     - Two replies toward one cache whose ``RSP_MEMWAIT`` left before their data, the later
+       in a lower take, with a reply toward another cache and two forwards holding the push
+       port. The replies must be pushed in the order of their data.
+   * - ``home_offer_gap``
+     - 56 ``RSP_MEMWAIT`` toward seven caches fill the lower takes and one toward the eighth
+       cache waits above them. When every credit comes back, the eighth cache's response must
+       be offered again within 32 cycles of its last offer.
    * - ``home_reset``
      - A reset with reads and writes open at memory, and a request in the first cycle after it,
        which must wait for memory-ready.

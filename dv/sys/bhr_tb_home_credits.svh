@@ -367,7 +367,7 @@
       "home_credits_hammer": begin
         home_watch_on = 1'b1;
         hammer_busy(4, "home_credits_hammer");
-        if (home_replies_timed() == 0) tb_fail("the home credit monitor timed no reply");
+        if (home_replies_timed() == 0) tb_fail("the home order monitor timed no reply");
       end
       default: found = 1'b0;
     endcase

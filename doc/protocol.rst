@@ -341,8 +341,10 @@ alternates with the forward reservations for persistent winners while both
 wait. An offer stays up for two cycles, one on each turn of a shared last
 credit, unless it is granted in the first, and then gives way. A granted offer
 takes a credit toward the destination and a slot in the ring stop's home reply
-queue, which holds 12 responses. A reply is offered only after its
-``RSP_MEMWAIT`` has been sent.
+queue, which holds 12 responses. A cache's next response is offered only
+after the one before it has entered that queue, so responses toward one cache
+also enter the queue in their order, and a reply always follows its
+``RSP_MEMWAIT``.
 
 A response toward a cache that has ``k`` responses ahead of it toward that
 cache takes its credit within ``(k + 1)(F + D)`` cycles of becoming ready. A
@@ -355,8 +357,9 @@ covers both turns of a shared last credit. The two terms are as follows:
   its next. Each of the 7 other caches is offered at most once in between,
   each offer lasts at most two cycles, and each can follow one forward offer
   of two cycles, so ``F`` = 8 × 2 × 2 = 32.
-* ``D`` is the longest time until a credit toward the cache is free on an
-  offer and the home reply queue has room. The slice holds
+* ``D`` is the longest time until the response ahead has entered the home
+  reply queue, a credit toward the cache is free on an offer and the queue
+  has room. The slice holds
   ``CreditsPerSource`` credits toward the cache, and each credit in use comes
   back within one credit loop, which covers the wait in the ring stop, the
   crossing, the pop at the cache and the credit's way back. This assumes that

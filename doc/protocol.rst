@@ -1027,6 +1027,11 @@ Both models were cut down as follows to fit the five-minute limit:
 * The message model escalates after one retry instead of two. The second
   retry sends the same message from the same state. In the mixed and
   eviction race runs a transient miss escalates after its first attempt.
+* The message model's home has one take slot and accepts a transient request
+  only when its queue of responses toward the requester is empty, so the
+  order in which waiting responses take credits is not in the model. The
+  home unit tests (``home_memwait_order``, ``home_reply_order``,
+  ``home_offer_gap``) and ``sys_home_credits`` check it in simulation.
 * A message model run starts at most 2 misses, makes at most 2 evictions,
   sees at most 1 memory read error and evicts at most 1 filter entry. Write
   hits are not limited.

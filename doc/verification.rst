@@ -1180,8 +1180,23 @@ Home agent
 the ring stop's reply queue. It checks that tokens are conserved, that replies are pushed only
 into reserved slots and with a credit, that nothing moves before memory-ready, that no take is
 issued while a write to its line is open, and that every error is logged. At the end every
-``MEMWAIT`` must have been answered and every credit released, and after the caches return
-their tokens, memory must hold all of them.
+``MEMWAIT`` must have been answered, every read that found tokens or failed must have had its
+reply and every credit must have been released, and after the caches return their tokens,
+memory must hold all of them.
+
+In every test the testbench also checks the order of the responses toward each cache. A
+``MEMWAIT`` becomes ready when its request is looked up, three cycles after the request is
+accepted, a reply at the later of its last R beat and the reservation of its ``MEMWAIT``, and a
+persistent take's reply at its last R beat. Within one cycle a reply whose data arrived comes
+first, then a reply whose ``MEMWAIT`` was reserved, then a new take's ``MEMWAIT``. Reservations
+toward a cache must follow this order, each after its response became ready. The ``MEMWAIT``
+messages toward a cache must be pushed in the order of their requests and the replies in the
+order they became ready, but a ``MEMWAIT`` may be pushed ahead of a reply reserved before it. A
+push is matched to its reservation when only one reservation toward its cache is open.
+Otherwise, and while the cache has a persistent entry, whose forward reservation the ports do
+not mark, the reservation is only known to lie between the ready and push cycles, until nothing
+is reserved toward that cache. A reply is left unchecked when two reads of its line could both
+answer it.
 
 .. list-table::
    :header-rows: 1
@@ -1198,7 +1213,20 @@ their tokens, memory must hold all of them.
      - Returns that race takes, before and after them and while a reply waits for a credit.
    * - ``home_depth``
      - A burst of misses fills the take table while one requester has no credits. R must never
-       wait, and the held replies must follow the credits.
+       wait, nothing may be pushed toward that requester, and once its credits return its held
+       responses must leave in the order they became ready.
+   * - ``home_order``
+     - One requester sends 48 GETS for distinct lines while memory answers after 150 to 550
+       cycles and its credits come back after 100 to 300 cycles. Four other requesters send
+       16 GETS and write their lines back, and on four lines a holder returns its tokens one at a
+       time while another slice is the persistent winner, so they are forwarded or taken back
+       from memory for it. Every GETS must get one ``MEMWAIT`` and one reply with the line,
+       all 96 responses must be matched to their reservation, and some replies must become
+       ready at their ``MEMWAIT``'s reservation behind data that came later.
+   * - ``home_order_blocked``
+     - ``home_order`` with the requester's credits blocked for the first 2,000 cycles. Nothing
+       may be pushed toward it meanwhile, and every GETS of the other requesters must be
+       answered and forwards sent before its credits come back.
    * - ``home_read_error``, ``home_write_error``
      - Read errors on transient and persistent takes give error TOKs and leave memory's tokens,
        and a failed write-back still counts its tokens.

@@ -203,6 +203,8 @@ module bhr_home_tb;
   logic rsv_open_q;
   longint unsigned credit_due[$];
   slice_id_t credit_dest[$];
+  int unsigned credit_delay_min[NumSlices];
+  int unsigned credit_delay_max[NumSlices];
 
   // Slots of the ring stop's home reply queue, held from reservation until injection
   int unsigned reply_slots = 4;
@@ -291,6 +293,7 @@ module bhr_home_tb;
       end
       slots_next = 0;
       slot_due.delete();
+      order_clear();
     end else begin
       // Nothing moves before memory is ready
       if (!mem_ready && (req_ready || rsp_ready || rsv_valid || push_valid || axi_arvalid
@@ -307,7 +310,21 @@ module bhr_home_tb;
                    push.hdr.kind.name(), push.hdr.dest, push.hdr.line, push.hdr.count,
                    push.hdr.memory);
         end
-        if (pt_act_valid) $display("[%0d] activate %0d", cycle, pt_act_slice);
+        if (req_valid && req_ready) begin
+          $display("[%0d] accept %s from %0d line %h", cycle, req.kind.name(), req.requester,
+                   req.line);
+        end
+        if (axi_arvalid && axi_arready) begin
+          $display("[%0d] read %0d line %h", cycle, axi_arid, addr_line(axi_araddr));
+        end
+        if (axi_rvalid && axi_rready && axi_rlast) begin
+          $display("[%0d] read %0d returns count %0d resp %0d", cycle, axi_rid, axi_ruser.count,
+                   axi_rresp);
+        end
+        if (pt_act_valid) begin
+          $display("[%0d] activate %0d line %h", cycle, pt_act_slice,
+                   pt_entries[pt_act_slice].line);
+        end
         if (pt_deact_valid) $display("[%0d] deactivate %0d", cycle, pt_deact_slice);
       end
       if (rsv_valid && rsv_ready) begin
@@ -328,14 +345,17 @@ module bhr_home_tb;
         observe_push(push);
         slot_due.push_back(cycle + longint'($urandom_range(8, 1)));
       end
+      order_step();
       while ((slot_due.size() > 0) && (slot_due[0] <= cycle)) begin
         slots_next--;
         void'(slot_due.pop_front());
       end
-      while ((credit_due.size() > 0) && (credit_due[0] <= cycle)) begin
-        credits_next[credit_dest[0]]++;
-        void'(credit_due.pop_front());
-        void'(credit_dest.pop_front());
+      for (int i = credit_due.size() - 1; i >= 0; i--) begin
+        if (credit_due[i] <= cycle) begin
+          credits_next[credit_dest[i]]++;
+          credit_due.delete(i);
+          credit_dest.delete(i);
+        end
       end
 
       // Error log
@@ -394,7 +414,8 @@ module bhr_home_tb;
       fail($sformatf("push toward %0d without a reservation", header.dest));
     end else begin
       reserved[header.dest]--;
-      credit_due.push_back(cycle + longint'($urandom_range(20, 1)));
+      credit_due.push_back(cycle + longint'($urandom_range(credit_delay_max[header.dest],
+                                                             credit_delay_min[header.dest])));
       credit_dest.push_back(header.dest);
     end
     if ((header.agent != AGENT_CACHE) || (header.src != HomeSlice)) begin
@@ -484,6 +505,413 @@ module bhr_home_tb;
       hold.dirty |= header.owner && header.dirty;
       held[dest_key] = hold;
     end
+  endfunction
+
+  //----------------------------------------------------------------------------------------------
+  // Response order toward each cache
+
+  // Responses toward one cache are reserved in the order they became ready. A MEMWAIT is ready
+  // when its request is looked up, three cycles after it was accepted, and a reply at the later
+  // of its last R beat and its MEMWAIT's reservation. The ready key is that cycle times four
+  // plus a rank within the cycle: a reply whose data arrived (0), a reply whose MEMWAIT was
+  // reserved (1), a new take's MEMWAIT (2). MEMWAITs are pushed in the order of their
+  // reservations and so are replies, but a MEMWAIT can be pushed ahead of a reply reserved
+  // before it.
+  //
+  // A push is matched to its reservation when that is the only one open toward the cache.
+  // Otherwise, and while the cache may be a persistent winner, whose forward reservation the
+  // ports do not mark, the reservation is only known to lie between the ready and push cycles
+  // until nothing is reserved toward that cache.
+  localparam int unsigned LookupCycles = 3;
+  localparam int unsigned EntryHold = 32;
+  localparam int unsigned OrderKept = 32;
+  localparam int unsigned OrderMessages = 10;
+  localparam int unsigned PassedKept = 1024;
+
+  typedef struct {
+    slice_id_t       requester;
+    line_t           line;
+    longint unsigned at;
+    longint unsigned passed_at;
+  } accepted_t;
+
+  typedef struct {
+    line_t             line;
+    logic [AxiIdW-1:0] id;
+    longint unsigned   issued;
+    longint unsigned   data;
+    bit                returned;
+    bit                error;
+    token_cnt_t        count;
+    bit                ambiguous;
+  } take_t;
+
+  typedef struct {
+    longint unsigned accepted;
+    longint unsigned fire_lo;
+    longint unsigned fire_hi;
+  } memwait_t;
+
+  typedef struct {
+    longint unsigned at;
+    bit              sure;
+  } reservation_t;
+
+  // A served response, its reservation cycle and ready key each known within bounds
+  typedef struct {
+    string           what;
+    line_t           line;
+    longint unsigned rsv_lo;
+    longint unsigned rsv_hi;
+    longint unsigned key_lo;
+    longint unsigned key_hi;
+  } served_t;
+
+  accepted_t order_accepted[$];
+  accepted_t order_passed[$];
+  take_t order_takes[$];
+  memwait_t order_memwaits[longint unsigned];
+  reservation_t order_rsv[NumSlices][$];
+  served_t order_served[NumSlices][$];
+  int order_open[NumSlices];
+  bit order_dirty[NumSlices];
+  bit order_entry[NumSlices];
+  longint unsigned order_entry_at[NumSlices];
+  bit order_memwait_seen[NumSlices];
+  bit order_reply_seen[NumSlices];
+  longint unsigned order_memwait_last[NumSlices];
+  longint unsigned order_reply_last[NumSlices];
+  int unsigned order_exact[NumSlices];
+  int unsigned order_window[NumSlices];
+  int unsigned order_unchecked[NumSlices];
+  longint unsigned order_data_at[line_t];
+  int unsigned order_late_fires = 0;
+  int unsigned order_overtakes = 0;
+  int unsigned order_failures = 0;
+
+  function automatic void order_fail(string text);
+    order_failures++;
+    if (order_failures <= OrderMessages) begin
+      fail(text);
+    end else begin
+      errors++;
+    end
+  endfunction
+
+  function automatic string key_text(longint unsigned key);
+    return $sformatf("%0d.%0d", key >> 2, key & 3);
+  endfunction
+
+  function automatic bit forward_possible(slice_id_t dest);
+    return order_entry[dest] && (cycle <= order_entry_at[dest] + EntryHold);
+  endfunction
+
+  function automatic void order_clear();
+    order_accepted.delete();
+    order_passed.delete();
+    order_takes.delete();
+    order_memwaits.delete();
+    for (int s = 0; s < NumSlices; s++) begin
+      order_rsv[s].delete();
+      order_served[s].delete();
+      order_open[s] = 0;
+      order_dirty[s] = 1'b0;
+      order_entry[s] = 1'b0;
+      order_memwait_seen[s] = 1'b0;
+      order_reply_seen[s] = 1'b0;
+    end
+  endfunction
+
+  // A reply is ready at the later of its data and its MEMWAIT's reservation
+  function automatic longint unsigned reply_key(longint unsigned data, longint unsigned fire,
+                                                bit upper);
+    if ((fire > data) || ((fire == data) && upper)) begin
+      return fire * 4 + 1;
+    end
+    return data * 4;
+  endfunction
+
+  // Check a pushed response against the ready order of reservations and pushes
+  function automatic void order_check(slice_id_t dest, served_t response, bit memwait);
+    if (response.rsv_lo == response.rsv_hi) begin
+      order_exact[dest]++;
+    end else begin
+      order_window[dest]++;
+    end
+    if (response.rsv_hi <= (response.key_lo >> 2)) begin
+      order_fail($sformatf("%s to %0d for line %h reserved at %0d, before it was ready at %s",
+                           response.what, dest, response.line, response.rsv_hi,
+                           key_text(response.key_lo)));
+    end
+
+    // Pushes of one kind
+    if (memwait) begin
+      if (order_memwait_seen[dest] && (response.key_hi < order_memwait_last[dest])) begin
+        order_fail($sformatf("MEMWAIT to %0d for line %h ready at %s pushed after a MEMWAIT ready at %s",
+                             dest, response.line, key_text(response.key_hi),
+                             key_text(order_memwait_last[dest])));
+      end
+      if (!order_memwait_seen[dest] || (response.key_lo > order_memwait_last[dest])) begin
+        order_memwait_last[dest] = response.key_lo;
+      end
+      order_memwait_seen[dest] = 1'b1;
+    end else begin
+      if (order_reply_seen[dest] && (response.key_hi < order_reply_last[dest])) begin
+        order_fail($sformatf("%s to %0d for line %h ready at %s pushed after a reply ready at %s",
+                             response.what, dest, response.line, key_text(response.key_hi),
+                             key_text(order_reply_last[dest])));
+      end
+      if (!order_reply_seen[dest] || (response.key_lo > order_reply_last[dest])) begin
+        order_reply_last[dest] = response.key_lo;
+      end
+      order_reply_seen[dest] = 1'b1;
+    end
+
+    // Reservations of every kind
+    foreach (order_served[dest][i]) begin
+      served_t other;
+      other = order_served[dest][i];
+      if ((other.rsv_hi < response.rsv_lo) && (other.key_lo > response.key_hi)) begin
+        order_fail($sformatf("%s to %0d for line %h ready at %s reserved at %0d, after %s for line %h ready at %s",
+                             response.what, dest, response.line, key_text(response.key_hi),
+                             response.rsv_lo, other.what, other.line, key_text(other.key_lo)));
+      end
+      if ((response.rsv_hi < other.rsv_lo) && (response.key_lo > other.key_hi)) begin
+        order_fail($sformatf("%s to %0d for line %h ready at %s reserved at %0d, after %s for line %h ready at %s",
+                             other.what, dest, other.line, key_text(other.key_hi), other.rsv_lo,
+                             response.what, response.line, key_text(response.key_lo)));
+      end
+      if (!memwait && (other.what == "RSP_MEMWAIT") && (response.rsv_hi < other.rsv_lo)) begin
+        order_overtakes++;
+      end
+    end
+    order_served[dest].push_back(response);
+    if (order_served[dest].size() > OrderKept) begin
+      void'(order_served[dest].pop_front());
+    end
+  endfunction
+
+  // Find the reservation and the ready key of a pushed response
+  function automatic void order_push(rsp_hdr_t header);
+    slice_id_t dest;
+    served_t response;
+    dest = header.dest;
+    order_open[dest]--;
+
+    // Forwards are served on their own credit
+    if (!header.memory) begin
+      order_dirty[dest] = 1'b1;
+      order_rsv[dest].delete();
+      return;
+    end
+
+    // The only reservation open is this response's
+    response.what = header.kind.name();
+    response.line = header.line;
+    response.rsv_lo = 0;
+    response.rsv_hi = cycle - 1;
+    if (!order_dirty[dest] && (order_rsv[dest].size() == 1) && order_rsv[dest][0].sure) begin
+      response.rsv_lo = order_rsv[dest][0].at;
+      response.rsv_hi = order_rsv[dest][0].at;
+      order_rsv[dest].delete();
+    end else begin
+      if (!order_dirty[dest] && (order_rsv[dest].size() > 0) && order_rsv[dest][0].sure) begin
+        response.rsv_lo = order_rsv[dest][0].at;
+      end
+      order_dirty[dest] = 1'b1;
+      order_rsv[dest].delete();
+    end
+
+    // A MEMWAIT is ready when its request is looked up
+    if (header.kind == RSP_MEMWAIT) begin
+      memwait_t memwait;
+      int first;
+      int last;
+      first = -1;
+      last = -1;
+      foreach (order_accepted[i]) begin
+        if ((order_accepted[i].requester == dest) && (order_accepted[i].line == header.line)) begin
+          if (first < 0) begin
+            first = i;
+          end
+          last = i;
+        end
+      end
+      if (first < 0) begin
+        foreach (order_passed[i]) begin
+          if ((order_passed[i].requester == dest) && (order_passed[i].line == header.line)) begin
+            order_fail($sformatf("MEMWAIT to %0d for line %h accepted at %0d pushed after the MEMWAIT of a request accepted at %0d",
+                                 dest, header.line, order_passed[i].at, order_passed[i].passed_at));
+            order_passed.delete(i);
+            return;
+          end
+        end
+        order_fail($sformatf("MEMWAIT to %0d for line %h follows no accepted request", dest,
+                             header.line));
+        return;
+      end
+
+      // A line has one take open, so the other requests of the line were dropped. The cache's
+      // earlier requests without a MEMWAIT were dropped too, or their MEMWAIT was passed.
+      response.key_lo = (order_accepted[first].at + LookupCycles) * 4 + 2;
+      response.key_hi = (order_accepted[last].at + LookupCycles) * 4 + 2;
+      if (response.rsv_lo <= (response.key_lo >> 2)) begin
+        response.rsv_lo = (response.key_lo >> 2) + 1;
+      end
+      memwait.accepted = order_accepted[first].at;
+      memwait.fire_lo = response.rsv_lo;
+      memwait.fire_hi = response.rsv_hi;
+      for (int i = last; i >= 0; i--) begin
+        if ((order_accepted[i].requester == dest)
+            && ((order_accepted[i].line == header.line) || (i < first))) begin
+          if (order_accepted[i].line != header.line) begin
+            order_accepted[i].passed_at = memwait.accepted;
+            order_passed.push_back(order_accepted[i]);
+          end
+          order_accepted.delete(i);
+        end
+      end
+      while (order_passed.size() > PassedKept) begin
+        void'(order_passed.pop_front());
+      end
+      order_memwaits[key(dest, header.line)] = memwait;
+      order_check(dest, response, 1'b1);
+      return;
+    end
+
+    // A reply answers a returned read of its line with the same outcome
+    begin
+      memwait_t memwait;
+      bit transient;
+      int found;
+      bit ambiguous;
+      longint unsigned data;
+      transient = order_memwaits.exists(key(dest, header.line));
+      if (transient) begin
+        memwait = order_memwaits[key(dest, header.line)];
+        order_memwaits.delete(key(dest, header.line));
+      end
+      found = -1;
+      ambiguous = 1'b0;
+      foreach (order_takes[i]) begin
+        if (order_takes[i].line == header.line) begin
+          bit later;
+          bit fits;
+          later = !transient || (order_takes[i].issued > memwait.accepted);
+          fits = later && order_takes[i].returned && (order_takes[i].error == header.error)
+                 && (header.error || (order_takes[i].count == header.count));
+          if (fits && (found < 0)) begin
+            found = i;
+          end else if (fits || (transient && later)) begin
+            order_takes[i].ambiguous = 1'b1;
+            ambiguous = 1'b1;
+          end
+        end
+      end
+      if (found < 0) begin
+        order_fail($sformatf("%s to %0d for line %h count %0d error %0d matches no returned read",
+                             header.kind.name(), dest, header.line, header.count, header.error));
+        return;
+      end
+      ambiguous |= order_takes[found].ambiguous;
+      data = order_takes[found].data;
+      order_data_at[header.line] = data;
+      order_takes.delete(found);
+
+      // Two reads of one line that may both answer this cache cannot be told apart
+      if (ambiguous) begin
+        order_unchecked[dest]++;
+        return;
+      end
+      if (transient) begin
+        response.key_lo = reply_key(data, memwait.fire_lo, 1'b0);
+        response.key_hi = reply_key(data, memwait.fire_hi, 1'b1);
+        if (memwait.fire_lo > data) begin
+          order_late_fires++;
+        end
+      end else begin
+        response.key_lo = data * 4;
+        response.key_hi = data * 4;
+      end
+      if (response.rsv_lo <= (response.key_lo >> 2)) begin
+        response.rsv_lo = (response.key_lo >> 2) + 1;
+      end
+      order_check(dest, response, 1'b0);
+    end
+  endfunction
+
+  // Follow the handshakes of one cycle
+  function automatic void order_step();
+    for (int s = 0; s < NumSlices; s++) begin
+      if (pt_entries[s].valid) begin
+        order_entry[s] = 1'b1;
+        order_entry_at[s] = cycle;
+      end
+    end
+    if (push_valid) begin
+      order_push(push.hdr);
+    end
+    if (rsv_valid && rsv_ready) begin
+      order_rsv[rsv_dest].push_back('{at: cycle, sure: !forward_possible(rsv_dest)});
+      order_open[rsv_dest]++;
+    end
+    if (rsv_cancel) begin
+      order_open[rsv_cancel_dest]--;
+      order_dirty[rsv_cancel_dest] = 1'b1;
+      order_rsv[rsv_cancel_dest].delete();
+    end
+    if (req_valid && req_ready) begin
+      order_accepted.push_back('{requester: req.requester, line: req.line, at: cycle,
+                                 passed_at: 0});
+    end
+    if (axi_arvalid && axi_arready) begin
+      take_t take;
+      take = '{line: addr_line(axi_araddr), id: axi_arid, issued: cycle, data: 0, returned: 1'b0,
+               error: 1'b0, count: '0, ambiguous: 1'b0};
+      order_takes.push_back(take);
+    end
+    if (axi_rvalid && axi_rready && axi_rlast) begin
+      foreach (order_takes[i]) begin
+        if ((order_takes[i].id == axi_rid) && !order_takes[i].returned) begin
+          order_takes[i].returned = 1'b1;
+          order_takes[i].data = cycle;
+          order_takes[i].error = (axi_rresp != AXI_RESP_OKAY);
+          order_takes[i].count = (axi_rresp == AXI_RESP_OKAY) ? axi_ruser.count : '0;
+          break;
+        end
+      end
+    end
+
+    // Match reservations again once nothing is reserved and no forward can be
+    for (int s = 0; s < NumSlices; s++) begin
+      if (order_dirty[s] && (order_open[s] == 0) && !forward_possible(slice_id_t'(s))) begin
+        order_dirty[s] = 1'b0;
+        order_rsv[s].delete();
+      end
+    end
+  endfunction
+
+  // Every read that found tokens or failed must have been answered
+  function automatic void order_final();
+    int unsigned exact;
+    int unsigned window;
+    int unsigned unchecked;
+    foreach (order_takes[i]) begin
+      if (order_takes[i].returned && (order_takes[i].error || (order_takes[i].count != 0))) begin
+        fail($sformatf("read of line %h returned %0d tokens, error %0d, and was never answered",
+                       order_takes[i].line, order_takes[i].count, order_takes[i].error));
+      end
+    end
+    exact = 0;
+    window = 0;
+    unchecked = 0;
+    for (int s = 0; s < NumSlices; s++) begin
+      exact += order_exact[s];
+      window += order_window[s];
+      unchecked += order_unchecked[s];
+    end
+    $display("response order: %0d responses matched to their reservation, %0d to a window of cycles, %0d unchecked, %0d replies ready at their MEMWAIT's reservation, %0d MEMWAITs pushed ahead of a reply reserved before them",
+             exact, window, unchecked, order_late_fires, order_overtakes);
   endfunction
 
   //----------------------------------------------------------------------------------------------
@@ -912,7 +1340,7 @@ module bhr_home_tb;
   endfunction
 
   // A burst of misses fills the take table while one requester has no credits: R never
-  // waits, every other requester is answered, and the held replies follow the credit
+  // waits, every other requester is answered, and the held responses leave in ready order
   int unsigned r_stall_cycles = 0;
 
   always @(posedge clk) begin
@@ -953,14 +1381,11 @@ module bhr_home_tb;
     if (r_stall_cycles != 0) begin
       fail("the R channel waited while replies were held for credits");
     end
-    foreach (burst[i]) begin
-      if ((slice_id_t'(i % NumSlices) == Blocked)
-          && (count_pushes(Blocked, burst[i], RSP_TOK, start) != 0)) begin
-        fail("reply pushed toward a slice without a credit");
-      end
+    if (push_count(Blocked, start) != 0) begin
+      fail("response pushed toward a slice without a credit");
     end
 
-    $display("depth: credits back, the held replies follow");
+    $display("depth: credits back, the held responses leave in the order they became ready");
     rsv_blocked_q[Blocked] <= 1'b0;
     foreach (burst[i]) begin
       if (slice_id_t'(i % NumSlices) == Blocked) begin
@@ -973,6 +1398,240 @@ module bhr_home_tb;
       end
     end
   endtask
+
+  // One requester's responses wait for slow credits while memory answers out of order, and
+  // other requesters and the forwards to a persistent winner share the reservation register
+  task automatic test_order(bit blocked);
+    localparam slice_id_t Requester = 1;
+    localparam slice_id_t Winner = 5;
+    localparam slice_id_t Holder = 6;
+    localparam int unsigned Count = 48;
+    localparam int unsigned OtherCount = 16;
+    localparam int unsigned BlockCycles = 2000;
+    localparam int unsigned OrderTimeout = 40000;
+    localparam slice_id_t Others[4] = '{0, 3, 4, 7};
+    line_t burst[$];
+    line_t other_lines[$];
+    slice_id_t other_slice[$];
+    bit other_returned[$];
+    line_t hot[$];
+    rsp_pkt_t packet;
+    int unsigned start;
+    int unsigned sent;
+    int unsigned other_sent;
+    int unsigned round;
+    int unsigned phase;
+    int unsigned exact_before;
+    int unsigned window_before;
+    int unsigned unchecked_before;
+    int unsigned late_before;
+    int unsigned forwards_before;
+    int unsigned passed;
+    longint unsigned began;
+    longint unsigned next_request;
+    longint unsigned next_return;
+    longint unsigned last_data;
+    bit held;
+
+    add_burst(burst, line_t'(41'h0_3131_0000), 7, Count);
+    add_burst(other_lines, line_t'(41'h0_4646_0000), 11, OtherCount);
+    add_burst(hot, line_t'(41'h0_5858_0000), 13, 4);
+    for (int i = 0; i < OtherCount; i++) begin
+      other_slice.push_back(Others[i % 4]);
+      other_returned.push_back(1'b0);
+    end
+
+    $display("order: slice %0d takes every token of %0d lines for the persistent rounds", Holder,
+             hot.size());
+    start = push_log.size();
+    foreach (hot[i]) begin
+      send_req(REQ_GETX, hot[i], Holder);
+    end
+    foreach (hot[i]) begin
+      wait_push(Holder, hot[i], RSP_TOK, packet, start);
+    end
+    drain();
+
+    $display("order: %0d GETS from slice %0d, credits back after 100 to 300 cycles, reads return after 150 to 550%s",
+             Count, Requester,
+             blocked ? $sformatf(", credits blocked for %0d cycles", BlockCycles) : "");
+    u_mem.latency_spread = 400;
+    u_mem.stall_percent = 10;
+    credit_delay_min[Requester] = 100;
+    credit_delay_max[Requester] = 300;
+    credit_delay_min[Winner] = 40;
+    credit_delay_max[Winner] = 160;
+    held = blocked;
+    rsv_blocked_q[Requester] <= blocked;
+    exact_before = order_exact[Requester];
+    window_before = order_window[Requester];
+    unchecked_before = order_unchecked[Requester];
+    late_before = order_late_fires;
+    forwards_before = forwards;
+    start = push_log.size();
+    began = cycle;
+    next_request = cycle;
+    next_return = cycle;
+    sent = 0;
+    other_sent = 0;
+    round = 0;
+    phase = 0;
+
+    while ((sent < Count) || (round < hot.size())
+           || (answered(Requester, burst, start) < Count)) begin
+      // Requests of the ordered requester and of the others
+      if ((sent < Count) && (cycle >= next_request)) begin
+        send_req(REQ_GETS, burst[sent], Requester);
+        sent++;
+        next_request = cycle + $urandom_range(12, 2);
+      end
+      if ((other_sent < OtherCount) && ($urandom_range(24) == 0)) begin
+        send_req(REQ_GETS, other_lines[other_sent], other_slice[other_sent]);
+        other_sent++;
+      end
+
+      // Others write back a line they hold
+      if ($urandom_range(39) == 0) begin
+        for (int i = 0; i < other_sent; i++) begin
+          if (!other_returned[i]
+              && (get_held(other_slice[i], other_lines[i]).count == Tokens)) begin
+            write_line(other_slice[i], other_lines[i]);
+            return_all(other_slice[i], other_lines[i]);
+            other_returned[i] = 1'b1;
+            break;
+          end
+        end
+      end
+
+      // Persistent rounds: the holder gives its tokens back one at a time
+      if (round < hot.size()) begin
+        case (phase)
+          0: begin
+            pact(Winner, hot[round]);
+            next_return = cycle + $urandom_range(60, 20);
+            phase = 1;
+          end
+          1: begin
+            if (cycle >= next_return) begin
+              if (get_held(Holder, hot[round]).count > 1) begin
+                return_tokens(Holder, hot[round], 1, 1'b0);
+              end else begin
+                return_all(Holder, hot[round], 1'b1);
+                phase = 2;
+              end
+              next_return = cycle + (($urandom_range(3) == 0) ? 1 : $urandom_range(60, 20));
+            end
+          end
+          default: begin
+            if (get_held(Winner, hot[round]).count == Tokens) begin
+              pdeact(Winner);
+              write_line(Winner, hot[round]);
+              return_all(Winner, hot[round]);
+              round++;
+              phase = 0;
+            end
+          end
+        endcase
+      end
+
+      // Nothing toward the blocked requester until its credits come back
+      if (held && (cycle >= began + BlockCycles)) begin
+        if (push_count(Requester, start) != 0) begin
+          fail($sformatf("%0d responses pushed toward slice %0d while its credits were blocked",
+                         push_count(Requester, start), Requester));
+        end
+        for (int i = 0; i < other_sent; i++) begin
+          if (count_pushes(other_slice[i], other_lines[i], RSP_TOK, start) == 0) begin
+            fail($sformatf("GETS of slice %0d for line %h unanswered while slice %0d was blocked",
+                           other_slice[i], other_lines[i], Requester));
+          end
+        end
+        $display("order: after %0d blocked cycles, %0d GETS of other slices answered and %0d forwards sent, none toward slice %0d",
+                 BlockCycles, other_sent, forwards - forwards_before, Requester);
+        if ((other_sent == 0) || (forwards == forwards_before)) begin
+          fail("no other requester or winner was served while the requester was blocked");
+        end
+        rsv_blocked_q[Requester] <= 1'b0;
+        held = 1'b0;
+      end
+
+      if (cycle > began + OrderTimeout) begin
+        fail($sformatf("%0d of %0d GETS of slice %0d answered after %0d cycles, %0d rounds done",
+                       answered(Requester, burst, start), Count, Requester, OrderTimeout, round));
+        break;
+      end
+      tick();
+    end
+
+    // Every GETS got one MEMWAIT and one reply with the line
+    foreach (burst[i]) begin
+      if ((count_pushes(Requester, burst[i], RSP_MEMWAIT, start) != 1)
+          || (count_pushes(Requester, burst[i], RSP_TOK, start) != 1)) begin
+        fail($sformatf("line %h got %0d MEMWAITs and %0d replies", burst[i],
+                       count_pushes(Requester, burst[i], RSP_MEMWAIT, start),
+                       count_pushes(Requester, burst[i], RSP_TOK, start)));
+      end else begin
+        wait_push(Requester, burst[i], RSP_TOK, packet, start);
+        if ((packet.hdr.count != token_cnt_t'(Tokens)) || !packet.hdr.owner
+            || (packet.data != get_golden(burst[i]))) begin
+          fail($sformatf("reply for line %h gave count %0d owner %0d", burst[i],
+                         packet.hdr.count, packet.hdr.owner));
+        end
+      end
+    end
+
+    // The replies must not simply follow their data
+    passed = 0;
+    last_data = 0;
+    for (int i = int'(start); i < push_log.size(); i++) begin
+      if ((push_log[i].hdr.dest == Requester) && (push_log[i].hdr.kind == RSP_TOK)) begin
+        if (order_data_at[push_log[i].hdr.line] < last_data) begin
+          passed++;
+        end else begin
+          last_data = order_data_at[push_log[i].hdr.line];
+        end
+      end
+    end
+    $display("order: %0d responses toward slice %0d matched to their reservation, %0d ready at their MEMWAIT's reservation, %0d pushed behind a reply whose data came later",
+             order_exact[Requester] - exact_before, Requester, order_late_fires - late_before,
+             passed);
+    if ((order_exact[Requester] - exact_before != 2 * Count)
+        || (order_window[Requester] != window_before)
+        || (order_unchecked[Requester] != unchecked_before)) begin
+      fail($sformatf("only %0d of %0d responses toward slice %0d were matched to their reservation",
+                     order_exact[Requester] - exact_before, 2 * Count, Requester));
+    end
+    if ((order_late_fires == late_before) || (passed == 0)) begin
+      fail("no reply became ready at its MEMWAIT's reservation after data that came later");
+    end
+
+    u_mem.latency_spread = 0;
+    u_mem.stall_percent = 0;
+    for (int s = 0; s < NumSlices; s++) begin
+      credit_delay_min[s] = 1;
+      credit_delay_max[s] = 20;
+    end
+  endtask
+
+  function automatic int unsigned push_count(slice_id_t dest, int unsigned start);
+    int unsigned found;
+    found = 0;
+    for (int i = int'(start); i < push_log.size(); i++) begin
+      if (push_log[i].hdr.dest == dest) begin
+        found++;
+      end
+    end
+    return found;
+  endfunction
+
+  function automatic int unsigned answered(slice_id_t dest, line_t burst[$], int unsigned start);
+    int unsigned found;
+    found = 0;
+    foreach (burst[i]) begin
+      found += (count_pushes(dest, burst[i], RSP_TOK, start) > 0) ? 1 : 0;
+    end
+    return found;
+  endfunction
 
   task automatic test_read_error();
     rsp_pkt_t packet;
@@ -1405,6 +2064,7 @@ module bhr_home_tb;
 
   task automatic final_checks();
     return_everything();
+    order_final();
     foreach (memwaits[k]) begin
       if (memwaits[k] != 0) begin
         fail($sformatf("%0d MEMWAITs to %0d for line %h never answered", memwaits[k],
@@ -1463,6 +2123,8 @@ module bhr_home_tb;
       slots_used_q = 0;
       reserved[s] = 0;
       rsv_blocked_q[s] = 1'b0;
+      credit_delay_min[s] = 1;
+      credit_delay_max[s] = 20;
     end
     $display("test %s: home slice %0d, %0d lines, %0d reply slots", test_name, HomeSlice,
              lines.size(), reply_slots);
@@ -1490,6 +2152,8 @@ module bhr_home_tb;
       "persistent": test_persistent();
       "handoff": test_handoff();
       "depth": test_depth();
+      "order": test_order(1'b0);
+      "order_blocked": test_order(1'b1);
       "random": test_random(random_cycles);
       "reset": test_reset();
       default: fail($sformatf("unknown test %s", test_name));

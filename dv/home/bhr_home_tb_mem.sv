@@ -76,6 +76,7 @@ module bhr_home_tb_mem
 
   // Knobs set by the test
   int unsigned stall_percent = 0;
+  int unsigned latency_spread = 0;
   int unsigned read_error_percent = 0;
   int unsigned write_error_percent = 0;
   int unsigned forced_read_errors[line_t];
@@ -210,6 +211,9 @@ module bhr_home_tb_mem
         read.id = arid_i;
         read.line = addr_line(araddr_i);
         read.due = now + Latency;
+        if (latency_spread > 0) begin
+          read.due += $urandom_range(latency_spread);
+        end
         read.started = 1'b0;
         read.beat = 0;
         read.user = '0;

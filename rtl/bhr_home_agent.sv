@@ -118,17 +118,6 @@ module bhr_home_agent
     logic      sector;
   } take_t;
 
-  function automatic slice_id_t lowest_slice(slice_mask_t mask);
-    slice_id_t index;
-    index = '0;
-    for (int i = NumSlices - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        index = slice_id_t'(i);
-      end
-    end
-    return index;
-  endfunction
-
   // Take table
   read_mask_t take_free;
   logic take_match;

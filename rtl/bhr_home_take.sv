@@ -118,17 +118,6 @@ module bhr_home_take
     return index;
   endfunction
 
-  function automatic slice_id_t lowest_slice(slice_mask_t mask);
-    slice_id_t index;
-    index = '0;
-    for (int i = NumSlices - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        index = slice_id_t'(i);
-      end
-    end
-    return index;
-  endfunction
-
   // Take tracker, one entry per AXI read id
   rd_state_e [ReadEntries-1:0] rd_state_q;
   rd_state_e [ReadEntries-1:0] rd_state_d;

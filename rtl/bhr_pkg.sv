@@ -102,6 +102,19 @@ package bhr_pkg;
   typedef logic [Ways-1:0] way_mask_t;
   typedef logic [SliceIdW-1:0] slice_id_t;
   typedef logic [NumSlices-1:0] slice_mask_t;
+
+  // Lowest slice of a mask, slice 0 when it is empty
+  function automatic slice_id_t lowest_slice(slice_mask_t mask);
+    slice_id_t index;
+    index = '0;
+    for (int i = NumSlices - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        index = slice_id_t'(i);
+      end
+    end
+    return index;
+  endfunction
+
   typedef logic [ChipletIdW-1:0] chiplet_id_t;
   typedef logic [TokenCntW-1:0] token_cnt_t;
   typedef logic [MshrIdxW-1:0] mshr_idx_t;

@@ -1301,11 +1301,11 @@ the figures understate the coverage slightly.
      - Make target
    * - Lines of ``rtl/`` hit
      - 90 %
-     - 98.8 % (1,819 of 1,841), from 213 tests
+     - 98.8 % (1,839 of 1,861), from 228 tests
      - ``make coverage``
    * - Branches of ``rtl/`` hit
      - 90 %
-     - 99.0 % (1,304 of 1,317), from 213 tests
+     - 99.1 % (1,323 of 1,335), from 228 tests
      - ``make coverage``
    * - Cover points hit
      - all 21
@@ -1313,7 +1313,7 @@ the figures understate the coverage slightly.
      - ``make coverage``
 
 The figures come from the ``make coverage`` run of ``.ci/run`` on a clean clone of this tree,
-which took 421 s on eight cores. The link's files in ``rtl/d2d`` count toward them. The tests of the builds without atomics or the
+which took 760 s on eight cores shared with layout runs. The link's files in ``rtl/d2d`` count toward them. The tests of the builds without atomics or the
 predictor and of the 64 KiB size (``sys_build_*``, ``sys_counters_no_*`` and ``fe_regs_small``) are
 left out of the coverage run, because each of those builds would need a system model of its own,
 and they run in ``make test`` only. The missed points are the ``case`` items of ``wakes`` noted
@@ -1828,8 +1828,8 @@ Runs in this tree
 -----------------
 
 These runs were made on the RTL of this tree unless the row says otherwise. Lint, test, elab,
-coverage, mutants and formal are from one run of ``.ci/run`` on a clean clone, which took 17.7
-minutes on eight cores. CI repeats them on every landing.
+coverage, mutants and formal are from one run of ``.ci/run`` on a clean clone, which took 24.1
+minutes on eight cores shared with the layout runs. CI repeats them on every landing.
 
 .. list-table::
    :header-rows: 1
@@ -1841,12 +1841,12 @@ minutes on eight cores. CI repeats them on every landing.
      - Clean on the four option builds and the 64 KiB and formal sizes of the slice, and on the
        link at full and formal sizes and its core alone, in Verilator and slang.
    * - ``make test``
-     - 238 tests passed and the 3 known failures below failed, in 212 s on eight cores.
+     - 245 tests passed and the 3 known failures below failed, in 390 s on eight cores.
    * - ``make elab``
      - No latch, loop, undriven or multiply driven net in the slice or the link.
    * - ``make coverage``
-     - 98.8 % of lines (1,824 of 1,846) and 99.1 % of branches (1,305 of 1,317), every cover
-       point hit, 221 tests passed and the known failures wrote no data, in 580 s.
+     - 98.8 % of lines (1,839 of 1,861) and 99.1 % of branches (1,323 of 1,335), every cover
+       point hit, 228 tests passed and the known failures wrote no data, in 760 s.
    * - ``make formal``
      - The slice's bounded unit tasks pass (ring stop 4 cycles, home agent 11, cache agent 10).
        The four k-induction tasks fail and are reported as known issues. The link's bounded
@@ -1854,32 +1854,31 @@ minutes on eight cores. CI repeats them on every landing.
        The link's unbounded tasks did not close and run only when named.
    * - ``make mutants``
      - 52 of the 59 planted faults killed by their tests, 24, 25, 49 and 57 proved equivalent by
-       eqy, and 13, 39 and 51 waived and surviving, in 81 s. Row 20 left the table when the front
+       eqy, and 13, 39 and 51 waived and surviving, in 95 s. Row 20 left the table when the front
        end's input-register loss bits that it changed were removed.
    * - ``make model``
      - Every message, pipeline and link model run passed, and the reverted-rule runs failed as
-       they must. The models do not cover the crossbar response port.
+       they must. The models do not cover the crossbar response port or the home's response
+       order.
    * - ``make synth``
-     - Met 384 MHz with 114 ps of setup slack by the synthesis estimate, 289,793 cells. The worst
-       path runs from the P2 register to the P3 action register of the pipeline.
+     - Met 384 MHz with 110 ps of setup slack by the synthesis estimate, 300,782 cells. The worst
+       path runs from an MSHR's phase register to the hold sequencer's state.
    * - ``make synth-link``
      - Met 384 MHz with 1 ps of setup slack by the synthesis estimate, 36,866 cells. Run before this
        tree's front-end change, which the link does not contain.
    * - ``make pnr-units``
      - Run for the persistent table, registers and predictor after ``make budgets`` on this tree.
-       All three routed with no DRC, antenna or wiring fault, met setup (+35.7, +13.8 and
-       +15.5 ps slow, +145.4, +133.4 and +151.8 ps fast) and hold (+54.6, +42.3 and +72.7 ps
-       slow, +20.0, +21.6 and +19.3 ps fast), and were proved equal to their RTL. The
-       predictor's settings also routed clean on the budgets of the two earlier trees (setup
-       +8.4 and +21.8 ps slow). The snoop responder missed timing on older RTL, and the other
-       six units were not laid out.
+       All three routed with no DRC, antenna or wiring fault, met setup (+33.9, +14.1 and
+       +14.4 ps slow, +145.6, +133.1 and +152.6 ps fast) and hold (+57.0, +40.6 and +68.8 ps
+       slow, +19.8, +28.2 and +11.5 ps fast), and were proved equal to their RTL. The snoop
+       responder missed timing on older RTL, and the other six units were not laid out.
    * - ``make pnr-link``
      - Routed with no DRC, antenna or wiring fault, 78,795 cells and 50 macros, and proved equal
        to its RTL. Hold is met (+54.6 ps slow, +0.4 ps fast), but setup misses by 14.6 ps at the
        slow corner, so the check fails. Run before this tree's front-end change, which the link
        does not contain.
    * - ``make gate``
-     - The 64 KiB netlist of this RTL (257,545 cells, 343 macros) left reset from unknown state
+     - The 64 KiB netlist of this RTL (266,940 cells, 343 macros) left reset from unknown state
        with every control output known in 411 cycles. Eight copies passed ``sys_smoke``.
        ``make gate-fault`` made the check fail on a copy whose front end lost its resets.
 

@@ -81,8 +81,9 @@ Slice:
 - Ring stop for two rings of request, response and credit classes, credited ejection, slot
   reservation against injection starvation, packet payloads in register-file macros, and link
   bubbles passed untouched.
-- Home agent with an AXI4 512-bit master, memory's tokens on the user bits and a memory-token
-  filter.
+- Home agent with an AXI4 512-bit master, memory's tokens on the user bits, a memory-token
+  filter and 64 takes, whose responses to each cache take its credits in the order they became
+  ready.
 - APB registers with an error log, an interrupt and 19 saturating performance counters. Far
   atomics and a destination-set predictor can each be removed at build time.
 
@@ -151,25 +152,26 @@ channel in its place. Each figure is the worst over the runs named.
 | Device release, empty buffer | 4 cycles | 2 cycles | `make test` (`sys_measure_release`, `sys_link_measure_release`) |
 | Acquire and workgroup or chiplet release behind requests to a missing line | 4 cycles | 2 cycles, 3 in random traffic, 4 beside streams of side-path requests | `make test` (`sys_side_acquire`, `sys_side_release`, `sys_side_random`, `sys_side_stream*`) |
 | Load, store acknowledgement and device release beside a side-path request in every cycle | none of its own (the request bound) | at most 2 cycles over the same request alone, behind streams of 1,000 and 3,000 cycles, and at most 12 over it in random streams | `make test` (`sys_side_stream`, `sys_side_stream_release`, `sys_side_stream_random_s1`, `_s2`) |
-| Hammer, every request, every MSHR of every slice busy for the whole run | 2,000 cycles | 1,265 cycles (four hot lines), 1,239 (one hot line), 1,301 with response and AXI backpressure | `make test` (`sys_hammer_busy`, `_one_line`, `_backpressure`) |
-| Hammer with a third of the requests on four hot lines and no cap on them | 2,000 cycles | 652 cycles. The port closes while a hot line fills its parking slots, so the MSHRs are not all busy | `make test` (`sys_hammer_uncapped`) |
-| Hammer in batches, hot line, hammer under backpressure | 2,000 cycles | 987 cycles with the crossing model, 966 with the links, 906 on one hot line, 1,031 under backpressure | `make test` (`sys_hammer`, `sys_link_hammer`, `sys_hot_line`, `sys_hammer_backpressure`) |
-| Any request, against the protocol specification's bound | 318,768 cycles at reset values on an idle ring, checked as 357,168 | 4,416 cycles worst, in the same-line stress runs | `make test` (every `sys_*` test) |
+| Hammer, every request, every MSHR of every slice busy for the whole run | 2,000 cycles | 1,302 cycles (four hot lines), 1,251 (one hot line), 1,264 with response and AXI backpressure | `make test` (`sys_hammer_busy`, `_one_line`, `_backpressure`) |
+| Hammer with a third of the requests on four hot lines and no cap on them | 2,000 cycles | 718 cycles. The port closes while a hot line fills its parking slots, so the MSHRs are not all busy | `make test` (`sys_hammer_uncapped`) |
+| Hammer in batches, hot line, hammer under backpressure | 2,000 cycles | 894 cycles with the crossing model, 980 with the links, 877 on one hot line, 891 under backpressure | `make test` (`sys_hammer`, `sys_link_hammer`, `sys_hot_line`, `sys_hammer_backpressure`) |
+| Any request, against the protocol specification's bound | 318,768 cycles at reset values on an idle ring, checked as 357,168 | 3,614 cycles worst, in the same-line stress runs | `make test` (every `sys_*` test) |
+| Home replies toward one cache, 96 cold loads from one slice to one home in three rounds, and the busy hammer | in the order their data returned, behind the earlier responses to that cache | in order in both, the longest wait of a reply after its data 586 cycles | `make test` (`sys_home_credits`, `sys_home_credits_hammer`) |
 | Crossing through two link instances and a 4-cycle channel | 8 cycles | 8 cycles on every link, also when links come up at different times | `make test` (`sys_link_lr1_crossing`, `sys_link_lr6_late_up`) |
 | Link beat latency, instance input to peer output | 7 cycles (3 stages and the channel) | 7 cycles, and one DATA flit every cycle with a backlog | `make test` (`d2d_clean`) |
 | Link CRC, planted errors of 1 to 3 bits and bursts up to 32 bits | every one detected | 1,096 of 1,096 detected, checked against a C reference | `make test` (`d2d_crc_plant`) |
 | System with link errors | every load correct | passed at 2,000 and 10,000 ppm corrupted flits with 1,000 and 5,000 ppm lost | `make test` (`sys_link_errors`, `sys_link_errors_heavy`) |
-| Line coverage of rtl/ | 90 % | 98.8 % (1,824 of 1,846), and all 21 cover points of the test plan hit | `make coverage` |
-| Branch coverage of rtl/ | 90 % | 99.1 % (1,305 of 1,317) | `make coverage` |
+| Line coverage of rtl/ | 90 % | 98.8 % (1,839 of 1,861), and all 21 cover points of the test plan hit | `make coverage` |
+| Branch coverage of rtl/ | 90 % | 99.1 % (1,323 of 1,335) | `make coverage` |
 | Token conservation, unique owner, writer holds every token | proved at 3 slices, 2 lines, 3 tokens | not proved. The unit accounts pass bounded checks from reset (ring stop 4 cycles, home agent 11, cache agent 10), and their k-induction steps do not close | `make formal` |
 | Every persistent request completes within a stated bound | proved | not proved. The bound is argued in the verification guide and checked in simulation | `make formal`, `make test` |
 | Link delivers every pair once and in order, channel free to corrupt | proved | bounded to 24 cycles from reset, which does not reach a sequence wrap. The unbounded tasks did not close | `make formal` |
 | Murphi message, pipeline and link models | no error, each run within five minutes | every run passed, the link model in 909,948 states | `make model` |
 | Planted faults | 30 per draw, at most 2 waived | 59 faults in two draws (row 20 of the slice's draw left the table when its line was removed): 52 killed, 4 proved equivalent by eqy (24, 25, 49, 57), 3 waived and surviving (13 of the slice's draw, 39 and 51 of the link's) | `make mutants` |
-| Clock, full slice, slow corner | 384 MHz (2,604 ps) | met with 114 ps of setup slack by the synthesis estimate, 289,793 cells, 52,472 registers, 64 data and 391 register-file macros | `make synth` |
-| Size, 64 KiB slice | about 200,000 cells | 257,545 cells, 48,119 registers, 343 macros, clock met with 166 ps by the synthesis estimate | `make build/small/bhr_l2_slice.v` |
+| Clock, full slice, slow corner | 384 MHz (2,604 ps) | met with 110 ps of setup slack by the synthesis estimate, 300,782 cells, 53,100 registers, 64 data and 391 register-file macros | `make synth` |
+| Size, 64 KiB slice | about 200,000 cells | 266,940 cells, 48,755 registers, 343 macros, clock met with 136 ps by the synthesis estimate | `make build/small/bhr_l2_slice.v` |
 | Clock, link, slow corner | 384 MHz | met with 1 ps of setup slack by the synthesis estimate, 36,866 cells, 5,026 registers | `make synth-link` |
-| Layout, 64 KiB slice | routed, no DRC, no negative slack at either corner | 3 of 10 units routed on this tree with no DRC, antenna or wiring fault and positive slack at both corners: the persistent table (6,590 cells, setup +35.7 ps slow), the registers (6,440 cells, +13.8 ps) and the predictor (3,417 cells and 4 register files, +15.5 ps). The snoop responder routed with −1,116 ps on older RTL and budgets. Six units were not laid out | `make pnr-units` |
+| Layout, 64 KiB slice | routed, no DRC, no negative slack at either corner | 3 of 10 units routed on this tree with no DRC, antenna or wiring fault and positive slack at both corners: the persistent table (6,664 cells, setup +33.9 ps slow), the registers (6,404 cells, +14.1 ps) and the predictor (2,990 cells and 4 register files, +14.4 ps). The snoop responder routed with −1,116 ps on older RTL and budgets. Six units were not laid out | `make pnr-units` |
 | Layout, link | routed, no DRC, no negative slack at either corner | routed with no DRC, antenna or wiring fault (78,795 cells, 50 macros) and proved equal to its RTL. Hold is met (+54.6 ps slow, +0.4 ps fast), but setup misses by 14.6 ps at the slow corner, from `phy_rx_flit_i` through the CRC check to the acknowledgement register (48 cell levels) | `make pnr-link` |
 | Routed netlists equal to their RTL | proved | the link, the persistent table, the registers and the predictor proved on this tree, and the snoop responder on older RTL | `make pnr-units`, `make pnr-link` |
 | 64 KiB netlist from unknown state | every control output known after reset | passed on this RTL (411 cycles, none unknown), and eight copies passed `sys_smoke`. `make gate-fault` failed the check on a copy whose front end lost its resets, as it must | `make gate`, `make gate-fault` |
@@ -200,7 +202,7 @@ Slice:
 - The unit port budgets come from timing with no wires or fanout buffers. The wire between units
   is covered only by the least share of 10 % of the period, and 76 cells of the slice top belong
   to no unit and are not laid out.
-- The 64 KiB slice synthesizes to 257,545 cells, above the 200,000 aimed at. The rest sits
+- The 64 KiB slice synthesizes to 266,940 cells, above the 200,000 aimed at. The rest sits
   mainly in the MSHR file, the pipeline and the write-combining buffer. The front end's queues
   were not moved into RAM.
 - The P4 write-data select into the data macros is still not registered, because writing the
@@ -232,6 +234,10 @@ Slice:
 - The home's lookup does not drop a transient request for a line that has a valid persistent
   entry, although the Home agent section of the protocol specification says it does, so memory's
   tokens go to the requester, which passes them on to the persistent winner.
+- A home takes no response credit before it issues a read. Its `RSP_MEMWAIT` and reply wait for
+  credits toward their cache behind the earlier responses to that cache, so a reply can wait
+  hundreds of cycles after its data (586 in `sys_home_credits`), and memory's tokens wait with
+  it.
 - A request waiting for a free MSHR or a free way is not ordered against newer requests, so the
   request bound does not strictly cover it.
 - The MSHR ends a MEMWAIT hold of its timer on any update of its line, not only on memory's

@@ -64,6 +64,8 @@ module bhr_formal_home_top
   logic        push_valid_o;
   rsp_pkt_t    push_o;
   logic        axi_awvalid_o;
+  logic        axi_wvalid_o;
+  logic        axi_wlast_o;
   logic [AxiIdW-1:0] axi_awid_o;
   addr_t       axi_awaddr_o;
   axi_user_t   axi_awuser_o;
@@ -104,11 +106,11 @@ module bhr_formal_home_top
     .axi_awsize_o     (),
     .axi_awburst_o    (),
     .axi_awuser_o     (axi_awuser_o),
-    .axi_wvalid_o     (),
+    .axi_wvalid_o     (axi_wvalid_o),
     .axi_wready_i     (axi_wready_i),
     .axi_wdata_o      (),
     .axi_wstrb_o      (),
-    .axi_wlast_o      (),
+    .axi_wlast_o      (axi_wlast_o),
     .axi_bvalid_i     (axi_bvalid_i),
     .axi_bready_o     (axi_bready_o),
     .axi_bid_i        (axi_bid_i),
@@ -152,7 +154,7 @@ module bhr_formal_home_top
       (int'(pt_act_slice_i) < NumSlices) && (int'(pt_deact_slice_i) < NumSlices));
 
   // Memory side: a read's beats follow its address, with one response, and a write response
-  // follows its address
+  // follows its address and its last data beat
   logic  [Ids-1:0] rd_open_q;
   logic  [Ids-1:0] rd_beat_q;
   logic  [Ids-1:0] rd_error_q;
@@ -162,6 +164,16 @@ module bhr_formal_home_top
   logic            r_fire;
   logic            aw_fire;
   logic            b_fire;
+  logic            w_last_fire;
+
+  // Data beats follow the address order, so a write's data is complete once as many last beats
+  // have gone as there were addresses up to and including its own
+  typedef logic [4:0] write_seq_t;
+
+  write_seq_t            aw_count_q;
+  write_seq_t            w_last_count_q;
+  write_seq_t [Ids-1:0]  aw_seq_q;
+  write_seq_t            b_written;
 
   // No exclusive access is issued, so a read returns OKAY, SLVERR or DECERR
   logic read_error;
@@ -171,6 +183,8 @@ module bhr_formal_home_top
   assign r_fire  = axi_rvalid_i && axi_rready_o;
   assign aw_fire = axi_awvalid_o && axi_awready_i;
   assign b_fire  = axi_bvalid_i && axi_bready_o;
+  assign w_last_fire = axi_wvalid_o && axi_wready_i && axi_wlast_o;
+  assign b_written = w_last_count_q - aw_seq_q[axi_bid_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -179,7 +193,13 @@ module bhr_formal_home_top
       rd_error_q <= '0;
       rd_line_q  <= '0;
       wr_open_q  <= '0;
+      aw_count_q <= '0;
+      w_last_count_q <= '0;
+      aw_seq_q   <= '0;
     end else begin
+      if (w_last_fire) begin
+        w_last_count_q <= w_last_count_q + 1'b1;
+      end
       if (r_fire) begin
         rd_beat_q[axi_rid_i]  <= !axi_rlast_i;
         rd_error_q[axi_rid_i] <= read_error;
@@ -196,6 +216,8 @@ module bhr_formal_home_top
       end
       if (aw_fire) begin
         wr_open_q[axi_awid_o] <= 1'b1;
+        aw_seq_q[axi_awid_o]  <= aw_count_q;
+        aw_count_q            <= aw_count_q + 1'b1;
       end
     end
   end
@@ -208,7 +230,8 @@ module bhr_formal_home_top
       !axi_rvalid_i || ((axi_ruser_i.count <= token_cnt_t'(Tokens))
                         && (!axi_ruser_i.owner || (axi_ruser_i.count != '0))
                         && (!read_error || (axi_ruser_i == '0))));
-  mem_write_order: assume property (@(posedge clk_i) !axi_bvalid_i || wr_open_q[axi_bid_i]);
+  mem_write_order: assume property (@(posedge clk_i)
+      !axi_bvalid_i || (wr_open_q[axi_bid_i] && (b_written != '0) && !b_written[4]));
 
   // Home agent promises: one read per id at a time, one write per id at a time
   home_read_id_free: assert property (@(posedge clk_i)

@@ -1313,7 +1313,7 @@ the figures understate the coverage slightly.
      - ``make coverage``
 
 The figures come from the ``make coverage`` run of ``.ci/run`` on a clean clone of this tree,
-which took 760 s on eight cores shared with layout runs. The link's files in ``rtl/d2d`` count toward them. The tests of the builds without atomics or the
+which took 699 s on eight cores. The link's files in ``rtl/d2d`` count toward them. The tests of the builds without atomics or the
 predictor and of the 64 KiB size (``sys_build_*``, ``sys_counters_no_*`` and ``fe_regs_small``) are
 left out of the coverage run, because each of those builds would need a system model of its own,
 and they run in ``make test`` only. The missed points are the ``case`` items of ``wakes`` noted
@@ -1828,8 +1828,8 @@ Runs in this tree
 -----------------
 
 These runs were made on the RTL of this tree unless the row says otherwise. Lint, test, elab,
-coverage, mutants and formal are from one run of ``.ci/run`` on a clean clone, which took 24.1
-minutes on eight cores shared with the layout runs. CI repeats them on every landing.
+coverage, mutants and formal are from one run of ``.ci/run`` on a clean clone, which took 21.8
+minutes on eight cores. CI repeats them on every landing.
 
 .. list-table::
    :header-rows: 1
@@ -1841,12 +1841,12 @@ minutes on eight cores shared with the layout runs. CI repeats them on every lan
      - Clean on the four option builds and the 64 KiB and formal sizes of the slice, and on the
        link at full and formal sizes and its core alone, in Verilator and slang.
    * - ``make test``
-     - 245 tests passed and the 3 known failures below failed, in 390 s on eight cores.
+     - 245 tests passed and the 3 known failures below failed, in 282 s on eight cores.
    * - ``make elab``
      - No latch, loop, undriven or multiply driven net in the slice or the link.
    * - ``make coverage``
      - 98.8 % of lines (1,839 of 1,861) and 99.1 % of branches (1,323 of 1,335), every cover
-       point hit, 228 tests passed and the known failures wrote no data, in 760 s.
+       point hit, 228 tests passed and the known failures wrote no data, in 699 s.
    * - ``make formal``
      - The slice's bounded unit tasks pass (ring stop 4 cycles, home agent 11, cache agent 10).
        The four k-induction tasks fail and are reported as known issues. The link's bounded
@@ -1854,7 +1854,7 @@ minutes on eight cores shared with the layout runs. CI repeats them on every lan
        The link's unbounded tasks did not close and run only when named.
    * - ``make mutants``
      - 52 of the 59 planted faults killed by their tests, 24, 25, 49 and 57 proved equivalent by
-       eqy, and 13, 39 and 51 waived and surviving, in 95 s. Row 20 left the table when the front
+       eqy, and 13, 39 and 51 waived and surviving, in 97 s. Row 20 left the table when the front
        end's input-register loss bits that it changed were removed.
    * - ``make model``
      - Every message, pipeline and link model run passed, and the reverted-rule runs failed as

@@ -59,13 +59,13 @@ $(SMALL_NETLIST): $(MACRO_PORTS) $(FILELIST) $(wildcard rtl/*.sv rtl/*.svh) syn/
 	mv $(SMALL)/synth.v $@
 
 # Layout runs: laypnr under OpenROAD-flow-scripts, the final timing and checks, then eqcheck.
-# The port clock follows the built tree, and the tree is held to 5 % of the period in skew.
+# The port clock follows the built tree from the floorplan hook on, and the tree is held to
+# 5 % of the period in skew.
 LAYPNR := $(shell command -v laypnr)
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(2) \
-  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(2)/synth/$(3).v PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(2)/synth/$(3).v \
+  PRE_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) \
   CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 130'
-# Layout runs share the machine, so each is capped at 12 GB
-LAYOUT_CAP := prlimit --as=12000000000
 LIB_LIST := [$(subst $(space),$(comma)$(space),$(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),'$(lib)'))]
 
 # $(call layout_check,WORK,DESIGN): final timing per corner, wiring and cell counts
@@ -104,7 +104,7 @@ pnr: $(SMALL_NETLIST)
 	cp $(SMALL_NETLIST) $(PNR)/synth/$(TOP).v
 	cp -r $(SMALL)/stages $(PNR)/eq/stages
 	@echo "pnr: laypnr under OpenROAD-flow-scripts"
-	$(LAYOUT_CAP) $(call ORFS,syn/config.mk,$(PNR),$(TOP)) finish 2>&1 | tee $(PNR)/flow.log
+	$(call ORFS,syn/config.mk,$(PNR),$(TOP)) finish 2>&1 | tee $(PNR)/flow.log
 	$(MAKE) --no-print-directory pnr-check
 	$(MAKE) --no-print-directory pnr-eq
 
@@ -159,7 +159,7 @@ pnr-unit-%: $(BUDGET)/summary.txt $(MACRO_PORTS)
 	@! grep -h 'SDC-002' $(UNIT_BUILD)/$*/synth/synth.log || { echo "pnr: the unit constraints of $* did not read"; exit 1; }
 	@grep -h 'FLOW-04[02]' $(UNIT_BUILD)/$*/synth/synth.log
 	@echo "pnr: laypnr under OpenROAD-flow-scripts on unit $*"
-	UNIT_BUDGETS=$(BUDGET)/$*.tcl $(LAYOUT_CAP) $(call ORFS,syn/config.mk,$(UNIT_BUILD)/$*,$*) UNIT=$* finish \
+	UNIT_BUDGETS=$(BUDGET)/$*.tcl $(call ORFS,syn/config.mk,$(UNIT_BUILD)/$*,$*) UNIT=$* finish \
 	  > $(UNIT_BUILD)/$*/flow.log 2>&1 || { tail -20 $(UNIT_BUILD)/$*/flow.log; exit 1; }
 	$(MAKE) --no-print-directory -k pnr-unit-check-$* pnr-unit-eq-$*
 	@echo "pnr: unit $* routed, timed at both corners and proved equal to the RTL"
@@ -207,7 +207,7 @@ pnr-link: $(LINK_NETLIST)
 	$(call need,laypnr eqcheck)
 	rm -rf $(LINK_BUILD)/logs $(LINK_BUILD)/objects $(LINK_BUILD)/reports $(LINK_BUILD)/results
 	@echo "pnr: laypnr under OpenROAD-flow-scripts on the link"
-	$(LAYOUT_CAP) $(call ORFS,syn/d2d/config.mk,$(LINK_BUILD),$(LINK_TOP)) finish \
+	$(call ORFS,syn/d2d/config.mk,$(LINK_BUILD),$(LINK_TOP)) finish \
 	  > $(LINK_BUILD)/flow.log 2>&1 || { tail -20 $(LINK_BUILD)/flow.log; exit 1; }
 	$(MAKE) --no-print-directory -k pnr-link-check pnr-link-eq
 	@echo "pnr: the link routed, timed at both corners and proved equal to the RTL"

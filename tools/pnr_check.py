@@ -22,6 +22,11 @@ for path in sorted(logs.glob("*.json")):
 if not metrics:
     fail(f"no stage metrics in {logs}")
 
+# Every step must have timed the ports against the clock tree
+for path in sorted(logs.glob("*.log")):
+    if "LPN-0034" in path.read_text(errors="replace"):
+        fail(f"{path.name} timed the ports against a port clock apart from the tree (LPN-0034)")
+
 # Router results, each a count that must be zero
 for key in ("globalroute__design__violations",
             "detailedroute__route__drc_errors",
@@ -39,6 +44,8 @@ if not text:
     fail(f"{signoff} is missing or empty")
 if "pnr: parasitics extracted from 6_final" not in text:
     fail("the final timing did not read extracted parasitics")
+if "pnr: port clock aligned to the clock tree" not in text or "LPN-0100" not in text:
+    fail("the final timing did not align the port clock to the clock tree")
 for corner in ("WC", "BC"):
     for side in ("setup", "hold"):
         found = re.search(rf"^pnr: corner {corner} {side} worst slack (\S+) ps, total negative slack (\S+) ps$",

@@ -25,6 +25,10 @@ if {[file exists $results/$stage.spef]} {
   puts "pnr: parasitics estimated from the placement of $stage"
 }
 
+# Give the port clock the latency of the built tree, as the constraints describe it
+align_virtual_clocks -follow
+puts "pnr: port clock aligned to the clock tree"
+
 # Report the worst setup and hold slack and the total negative slack per corner
 foreach corner {WC BC} {
   foreach {side delay} {setup max hold min} {

@@ -44,7 +44,7 @@ if not text:
     fail(f"{signoff} is missing or empty")
 if "pnr: parasitics extracted from 6_final" not in text:
     fail("the final timing did not read extracted parasitics")
-if "pnr: port clock aligned to the clock tree" not in text or "LPN-0100" not in text:
+if "pnr: port clock aligned to the clock tree of each corner" not in text or "LPN-0100" not in text:
     fail("the final timing did not align the port clock to the clock tree")
 for corner in ("WC", "BC"):
     for side in ("setup", "hold"):

@@ -3,43 +3,50 @@
 set results $::env(PNR_RESULTS)
 set stage $::env(PNR_STAGE)
 
-# Read each corner's cells and the macros
-define_corners WC BC
-foreach lib $::env(PNR_SLOW_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(PNR_FAST_LIBS) {
-  read_liberty -corner BC $lib
+# Read every library once; the macros' serve both corners
+foreach lib [lsort -unique [concat $::env(PNR_SLOW_LIBS) $::env(PNR_FAST_LIBS)]] {
+  read_liberty $lib
 }
 
-# Load the routed design with its extracted wires
+# Time each corner in a mode of its own. The port clock stands for the registers of the
+# neighbours on the same tree, so at each corner it takes that corner's tree latency. One mode
+# for both corners would give it the fast tree's early and the slow tree's late arrival.
 read_db $results/$stage.odb
-read_sdc $results/$stage.sdc
-set_propagated_clock [get_clocks core_clock]
+read_sdc -mode slow $results/$stage.sdc
+read_sdc -mode fast $results/$stage.sdc
 source $::env(PNR_PLATFORM)/setRC.tcl
-if {[file exists $results/$stage.spef]} {
-  read_spef $results/$stage.spef
+set extracted [file exists $results/$stage.spef]
+if {$extracted} {
+  read_spef -name routed $results/$stage.spef
+  define_scene WC -mode slow -liberty $::env(PNR_SLOW_LIBS) -spef routed
+  define_scene BC -mode fast -liberty $::env(PNR_FAST_LIBS) -spef routed
   puts "pnr: parasitics extracted from $stage"
 } else {
+  define_scene WC -mode slow -liberty $::env(PNR_SLOW_LIBS)
+  define_scene BC -mode fast -liberty $::env(PNR_FAST_LIBS)
   estimate_parasitics -placement
   puts "pnr: parasitics estimated from the placement of $stage"
 }
 
 # Give the port clock the latency of the built tree, as the constraints describe it
-align_virtual_clocks -follow
-puts "pnr: port clock aligned to the clock tree"
+foreach mode {slow fast} {
+  set_mode $mode
+  set_propagated_clock [get_clocks core_clock]
+  align_virtual_clocks -follow
+}
+puts "pnr: port clock aligned to the clock tree of each corner"
 
 # Report the worst setup and hold slack and the total negative slack per corner
 foreach corner {WC BC} {
   foreach {side delay} {setup max hold min} {
     set worst ""
     set total 0.0
-    foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 100000 \
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 100000 \
                     -endpoint_path_count 1 -slack_max 0] {
       set slack [get_property $path slack]
       set total [expr {$total + $slack}]
     }
-    foreach path [find_timing_paths -path_delay $delay -corner $corner -group_path_count 1] {
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] {
       set slack [get_property $path slack]
       if {$worst eq "" || $slack < $worst} {
         set worst $slack

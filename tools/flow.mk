@@ -64,7 +64,7 @@ $(SMALL_NETLIST): $(MACRO_PORTS) $(FILELIST) $(wildcard rtl/*.sv rtl/*.svh) syn/
 LAYPNR := $(shell command -v laypnr)
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(2) \
   OPENROAD_EXE=$(LAYPNR) NUM_CORES=$(JOBS) SYNTH_NETLIST_FILES=$(2)/synth/$(3).v \
-  PRE_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) \
+  PRE_FLOORPLAN_TCL=$(abspath tools/align_clocks.tcl) PORT_CLOCK_TCL=$(abspath tools/align_clocks.tcl) \
   CTS_ARGS='-sink_clustering_enable -repair_clock_nets -max_skew 130'
 LIB_LIST := [$(subst $(space),$(comma)$(space),$(foreach lib,$(SLOW_LIBS) $(MACRO_LIBS),'$(lib)'))]
 
@@ -94,10 +94,15 @@ define layout_eq
 	  && test $$status -eq 0
 endef
 
-# Layout of the whole slice at 64 KiB
+# Layout of every block: the slice whole at 64 KiB, then the link whole. Both run even when
+# one fails.
 PNR := $(abspath $(BUILD)/pnr)
 
-pnr: $(SMALL_NETLIST)
+pnr:
+	$(MAKE) --no-print-directory -k pnr-slice pnr-link
+	@echo "pnr: the slice and the link routed, timed at both corners and proved equal to their RTL"
+
+pnr-slice: $(SMALL_NETLIST)
 	$(call need,laypnr eqcheck)
 	rm -rf $(PNR)
 	mkdir -p $(PNR)/synth $(PNR)/eq
@@ -105,8 +110,8 @@ pnr: $(SMALL_NETLIST)
 	cp -r $(SMALL)/stages $(PNR)/eq/stages
 	@echo "pnr: laypnr under OpenROAD-flow-scripts"
 	$(call ORFS,syn/config.mk,$(PNR),$(TOP)) finish 2>&1 | tee $(PNR)/flow.log
-	$(MAKE) --no-print-directory pnr-check
-	$(MAKE) --no-print-directory pnr-eq
+	$(MAKE) --no-print-directory -k pnr-check pnr-eq
+	@echo "pnr: the slice routed, timed at both corners and proved equal to the RTL"
 
 pnr-check:
 	$(call need,laypnr)
@@ -115,7 +120,6 @@ pnr-check:
 pnr-eq:
 	$(call need,gatesyn eqcheck)
 	$(call layout_eq,$(PNR),$(TOP),+define+BHR_CFG_SMALL +define+BHR_MACROS,$(FILELIST))
-	@echo "pnr: routed, timed at both corners and proved equal to the RTL"
 
 # Unit by unit layout at 64 KiB, smallest first. Each unit is synthesized and laid out alone
 # against port budgets that timing the synthesized slice under its own constraints gives.

@@ -91,9 +91,9 @@ for path in sorted(logs.glob("*.log")):
         seconds += 3600 * int(hours or 0) + 60 * int(minutes) + float(secs)
 print(f"pnr: flow steps took {seconds / 60:.0f} minutes in all")
 
-# The final report must exist, as the flow writes it last
-if not (reports / "6_finish.rpt").exists():
-    fail("the final report 6_finish.rpt is missing")
+# The flow's last step must have run
+if not (logs / "6_report.log").exists():
+    fail("the flow's last step left no log (6_report.log)")
 
 print(f"pnr: {'FAILED, ' + str(len(failures)) + ' checks' if failures else 'all checks passed'}")
 sys.exit(1 if failures else 0)

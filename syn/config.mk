@@ -33,6 +33,9 @@ export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x256.lib \
 # Corners, floorplan and reset timing
 include $(SYN_DIR)/asap7.mk
 
+# Keep M5 routing off the pin edges of the RAM macros
+export POST_PDN_TCL = $(SYN_DIR)/macro_pins.tcl
+
 # Settings that a unit needs of its own
 ifneq ($(UNIT),)
 -include $(SYN_DIR)/units/$(UNIT).mk

@@ -5,3 +5,6 @@
 set reset_period [get_property [get_clocks core_clock] period]
 set_input_delay -max [expr {0.30 * $reset_period}] -clock port_clock [get_ports rst_ni]
 set_input_delay -min [expr {0.02 * $reset_period}] -clock port_clock [get_ports rst_ni]
+
+# Time each corner in a mode of its own from here on
+source [file join [file dirname [info script]] corners.tcl]

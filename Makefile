@@ -31,7 +31,7 @@ need = @for tool in $(1); do command -v $$tool >/dev/null || { echo "error: $$to
 .PHONY: help lint test elab model coverage formal formal-slice mutants synth pnr pnr-check pnr-eq gate gate-reset gate-sys gate-fault clean filelist check-filelist
 
 help:
-	@echo "targets: lint test elab model coverage formal mutants synth synth-link budgets pnr pnr-units pnr-link gate clean filelist"
+	@echo "targets: lint test elab model coverage formal mutants synth synth-link pnr pnr-link gate clean filelist"
 
 # Regenerate the shipped file list, package first
 LIST_UNITS := { echo '+incdir+rtl'; echo rtl/bhr_pkg.sv; ls rtl/*.sv | grep -vx rtl/bhr_pkg.sv; }

@@ -121,73 +121,8 @@ pnr-eq:
 	$(call need,gatesyn eqcheck)
 	$(call layout_eq,$(PNR),$(TOP),+define+BHR_CFG_SMALL +define+BHR_MACROS,$(FILELIST))
 
-# Unit by unit layout at 64 KiB, smallest first. Each unit is synthesized and laid out alone
-# against port budgets that timing the synthesized slice under its own constraints gives.
-UNITS ?= bhr_ptable bhr_regs bhr_predictor bhr_snoop bhr_wcb bhr_frontend bhr_pipe bhr_mshr_file \
-  bhr_home_agent bhr_ring_stop
-UNIT_MODULES := bhr_frontend bhr_wcb bhr_pipe bhr_mshr_file bhr_ptable bhr_snoop bhr_ring_stop bhr_home_agent \
-  bhr_regs bhr_predictor
-UNIT_BUILD := $(abspath $(BUILD)/units)
-BUDGET := $(UNIT_BUILD)/budgets
-GATESYN_UNIT := $(GATESYN_BASE) +define+BHR_CFG_SMALL --keep-macros
-
-# The slice with its units kept as modules, timed against the slice constraints
-$(BUDGET)/$(TOP).v: $(MACRO_PORTS) $(FILELIST) $(wildcard rtl/*.sv rtl/*.svh) syn/constraints.sdc
-	$(call need,gatesyn)
-	mkdir -p $(BUDGET)
-	@echo "budgets: gatesyn at 64 KiB with the units kept"
-	$(GATESYN_UNIT) --top $(TOP) --sdc syn/constraints.sdc $(addprefix --keep ,$(UNIT_MODULES)) --keep-ports \
-	  -o $(BUDGET)/synth.v -f $(FILELIST) > $(BUDGET)/synth.log 2>&1
-	@grep -h 'FLOW-04[02]' $(BUDGET)/synth.log
-	mv $(BUDGET)/synth.v $@
-
-$(BUDGET)/summary.txt: $(BUDGET)/$(TOP).v syn/units/budgets.tcl syn/constraints.sdc
-	$(call need,sta)
-	@echo "budgets: splitting the slice constraints at the unit ports"
-	rm -f $@
-	BUDGET_LIBS="$(SLOW_LIBS) $(MACRO_LIBS)" BUDGET_NETLIST=$< BUDGET_SDC=syn/constraints.sdc BUDGET_DIR=$(BUDGET) \
-	  sta -no_init -no_splash -exit syn/units/budgets.tcl 2>&1 | tee $(BUDGET)/budgets.log
-	@test -s $@ || { echo "budgets: no summary written"; exit 1; }
-
-budgets: $(BUDGET)/summary.txt
-
-# One unit: synthesis against its budgets, layout, checks and proof
-pnr-unit-%: $(BUDGET)/summary.txt $(MACRO_PORTS)
-	$(call need,gatesyn laypnr eqcheck)
-	rm -rf $(UNIT_BUILD)/$*
-	mkdir -p $(UNIT_BUILD)/$*/synth $(UNIT_BUILD)/$*/eq
-	@echo "pnr: gatesyn on unit $*"
-	UNIT_BUDGETS=$(BUDGET)/$*.tcl $(GATESYN_UNIT) --top $* --sdc syn/units/constraints.sdc --sdc-dir $(BUDGET) \
-	  --stat $(UNIT_BUILD)/$*/synth/stat.txt --stages $(UNIT_BUILD)/$*/eq/stages \
-	  -o $(UNIT_BUILD)/$*/synth/$*.v -f $(FILELIST) > $(UNIT_BUILD)/$*/synth/synth.log 2>&1
-	@! grep -h 'SDC-002' $(UNIT_BUILD)/$*/synth/synth.log || { echo "pnr: the unit constraints of $* did not read"; exit 1; }
-	@grep -h 'FLOW-04[02]' $(UNIT_BUILD)/$*/synth/synth.log
-	@echo "pnr: laypnr under OpenROAD-flow-scripts on unit $*"
-	UNIT_BUDGETS=$(BUDGET)/$*.tcl $(call ORFS,syn/config.mk,$(UNIT_BUILD)/$*,$*) UNIT=$* finish \
-	  > $(UNIT_BUILD)/$*/flow.log 2>&1 || { tail -20 $(UNIT_BUILD)/$*/flow.log; exit 1; }
-	$(MAKE) --no-print-directory -k pnr-unit-check-$* pnr-unit-eq-$*
-	@echo "pnr: unit $* routed, timed at both corners and proved equal to the RTL"
-
-# The checks and the proof of a laid out unit, each run even when the other fails
-pnr-unit-check-%:
-	$(call need,laypnr)
-	$(call layout_check,$(UNIT_BUILD)/$*,$*)
-
-pnr-unit-eq-%: $(MACRO_PORTS)
-	$(call need,gatesyn eqcheck)
-	$(call layout_eq,$(UNIT_BUILD)/$*,$*,+define+BHR_CFG_SMALL +define+BHR_MACROS,$(FILELIST))
-
-# Every unit in turn, one layout at a time; a failing unit does not stop the others
-pnr-units: $(BUDGET)/summary.txt
-	@failed=""; for unit in $(UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit-$$unit > $(UNIT_BUILD)/$$unit.log 2>&1 || failed="$$failed $$unit"; \
-	  grep -h '^pnr: \|^budgets: ' $(UNIT_BUILD)/$$unit.log || true; \
-	done; \
-	if [[ -n "$$failed" ]]; then echo "pnr: units that failed:$$failed"; exit 1; fi; \
-	echo "pnr: every unit routed, timed at both corners and proved equal to the RTL"
-
 # Die-to-die link, whole and at full size
-.PHONY: budgets pnr-units synth-link pnr-link pnr-link-check pnr-link-eq
+.PHONY: pnr-slice synth-link pnr-link pnr-link-check pnr-link-eq
 LINK_TOP ?= bhr_d2d_link
 LINK_FILELIST ?= rtl/bhr_d2d.f
 LINK_BUILD := $(abspath $(BUILD)/link)

@@ -1,18 +1,13 @@
-# Layout of one slice at 64 KiB and 4 ways, or of one of its units
+# Layout of one slice at 64 KiB and 4 ways
 
 SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(DESIGN_CONFIG))))
 REPO_DIR := $(patsubst %/,%,$(dir $(SYN_DIR)))
 
 export PLATFORM = asap7
 
-# The whole slice, or the unit that UNIT names under the unit constraints
-ifeq ($(UNIT),)
+# The whole slice under the slice constraints
 export DESIGN_NAME = bhr_l2_slice
 export SDC_FILE = $(SYN_DIR)/constraints.sdc
-else
-export DESIGN_NAME = $(UNIT)
-export SDC_FILE = $(SYN_DIR)/units/constraints.sdc
-endif
 export DESIGN_NICKNAME = $(DESIGN_NAME)
 
 # Sources at the layout size, with the RAM macros
@@ -35,8 +30,3 @@ include $(SYN_DIR)/asap7.mk
 
 # Keep M5 routing off the pin edges of the RAM macros
 export POST_PDN_TCL = $(SYN_DIR)/macro_pins.tcl
-
-# Settings that a unit needs of its own
-ifneq ($(UNIT),)
--include $(SYN_DIR)/units/$(UNIT).mk
-endif

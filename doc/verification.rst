@@ -1866,17 +1866,12 @@ minutes on eight cores. CI repeats them on every landing.
    * - ``make synth-link``
      - Met 384 MHz with 1 ps of setup slack by the synthesis estimate, 36,866 cells. Run before this
        tree's front-end change, which the link does not contain.
-   * - ``make pnr-units``
-     - Run for the persistent table, registers and predictor after ``make budgets`` on this tree.
-       All three routed with no DRC, antenna or wiring fault, met setup (+33.9, +14.1 and
-       +14.4 ps slow, +145.6, +133.1 and +152.6 ps fast) and hold (+57.0, +40.6 and +68.8 ps
-       slow, +19.8, +28.2 and +11.5 ps fast), and were proved equal to their RTL. The snoop
-       responder missed timing on older RTL, and the other six units were not laid out.
-   * - ``make pnr-link``
-     - Routed with no DRC, antenna or wiring fault, 78,795 cells and 50 macros, and proved equal
-       to its RTL. Hold is met (+54.6 ps slow, +0.4 ps fast), but setup misses by 14.6 ps at the
-       slow corner, so the check fails. Run before this tree's front-end change, which the link
-       does not contain.
+   * - ``make pnr``
+     - Laid out the 64 KiB slice whole and the link whole on this RTL. The slice routed with no
+       DRC, antenna or wiring fault (366,400 cells, 343 macros), setup +102.6 ps slow and +336.6
+       ps fast, hold +33.1 ps slow and +16.5 ps fast. The link routed with none (60,302 cells, 50
+       macros), setup +184.6 ps slow and +406.2 ps fast, hold +26.2 ps slow and +16.9 ps fast. The
+       equivalence check proved both routed netlists equal to their RTL.
    * - ``make gate``
      - The 64 KiB netlist of this RTL (266,940 cells, 343 macros) left reset from unknown state
        with every control output known in 411 cycles. Eight copies passed ``sys_smoke``.

@@ -126,10 +126,7 @@ make test
 | `make model` | the Murphi protocol, pipeline and link models (not run in CI) |
 | `make synth` | synthesis and timing of the full 512 KiB slice |
 | `make synth-link` | synthesis and timing of the link |
-| `make pnr` | place and route of a 64 KiB, 4-way slice from the same config and SDC |
-| `make budgets` | the port budgets of each unit of the 64 KiB slice, from the slice constraints |
-| `make pnr-units` | place and route of the 64 KiB slice unit by unit, with a proof per unit |
-| `make pnr-link` | place and route of the link whole, with its proof |
+| `make pnr` | place and route of every block: the 64 KiB, 4-way slice whole (`make pnr-slice`) and the link whole (`make pnr-link`), each with its timing check and proof |
 | `make gate` | the 64 KiB netlist from unknown state: a reset check on one slice and a system test on eight (not run in CI) |
 
 `make test TESTS=pattern` runs the tests whose names match. CI (`.ci/run`) runs lint, test,
@@ -171,19 +168,17 @@ channel in its place. Each figure is the worst over the runs named.
 | Clock, full slice, slow corner | 384 MHz (2,604 ps) | met with 110 ps of setup slack by the synthesis estimate, 300,782 cells, 53,100 registers, 64 data and 391 register-file macros | `make synth` |
 | Size, 64 KiB slice | about 200,000 cells | 266,940 cells, 48,755 registers, 343 macros, clock met with 136 ps by the synthesis estimate | `make build/small/bhr_l2_slice.v` |
 | Clock, link, slow corner | 384 MHz | met with 1 ps of setup slack by the synthesis estimate, 36,866 cells, 5,026 registers | `make synth-link` |
-| Layout, 64 KiB slice | routed, no DRC, no negative slack at either corner | 3 of 10 units routed on this tree with no DRC, antenna or wiring fault and positive slack at both corners: the persistent table (6,664 cells, setup +33.9 ps slow), the registers (6,404 cells, +14.1 ps) and the predictor (2,990 cells and 4 register files, +14.4 ps). The snoop responder routed with −1,116 ps on older RTL and budgets. Six units were not laid out | `make pnr-units` |
-| Layout, link | routed, no DRC, no negative slack at either corner | routed with no DRC, antenna or wiring fault (78,795 cells, 50 macros) and proved equal to its RTL. Hold is met (+54.6 ps slow, +0.4 ps fast), but setup misses by 14.6 ps at the slow corner, from `phy_rx_flit_i` through the CRC check to the acknowledgement register (48 cell levels) | `make pnr-link` |
-| Routed netlists equal to their RTL | proved | the link, the persistent table, the registers and the predictor proved on this tree, and the snoop responder on older RTL | `make pnr-units`, `make pnr-link` |
+| Layout, 64 KiB slice | routed, no DRC, no negative slack at either corner | routed whole with no DRC, antenna or wiring fault (366,400 cells, 343 macros). Setup +102.6 ps slow, +336.6 ps fast, hold +33.1 ps slow, +16.5 ps fast | `make pnr-slice` (part of `make pnr`) |
+| Layout, link | routed, no DRC, no negative slack at either corner | routed whole with no DRC, antenna or wiring fault (60,302 cells, 50 macros). Setup +184.6 ps slow, +406.2 ps fast, hold +26.2 ps slow, +16.9 ps fast | `make pnr-link` (part of `make pnr`) |
+| Routed netlists equal to their RTL | proved | the slice (in 279 s) and the link (in 144 s), each against its RTL | `make pnr` |
 | 64 KiB netlist from unknown state | every control output known after reset | passed on this RTL (411 cycles, none unknown), and eight copies passed `sys_smoke`. `make gate-fault` failed the check on a copy whose front end lost its resets, as it must | `make gate`, `make gate-fault` |
 
-The 64 KiB slice is past 40,000 cells, so it is laid out unit by unit (`make pnr-units`), each
-unit synthesized on its own against `syn/units/constraints.sdc` and laid out by `syn/config.mk`
-with `UNIT` set. The port budgets come from `make budgets`, which times the slice with its ten
-units kept as modules. At each unit border the worst path through it is split in proportion to
-the delay on each side, with at least 10 % of the period left to each side, so the driving
-unit's output budget and the receiving unit's input budget add up to at most one period. A port
-of the slice keeps its slice budget. `tools/README.rst` gives the details. The link is laid out
-whole by `make pnr-link` with `syn/d2d/config.mk` and `syn/d2d/constraints.sdc`.
+`make pnr` lays out every block whole, each from one config and SDC: the 64 KiB slice with
+`syn/config.mk` and `syn/constraints.sdc`, and the link at full size with `syn/d2d/config.mk` and
+`syn/d2d/constraints.sdc`. Every unit of the slice is laid out within the slice. The layout
+times each corner in a mode of its own, so that the port clock of the constraints takes each
+corner's clock tree latency, and a hook keeps M5 routing off the pins of the RAM macros.
+`tools/README.rst` gives the details.
 
 ## Known issues
 
@@ -191,17 +186,10 @@ Each line names a missed target, a step not done or a weakness found, with its r
 
 Slice:
 
-- `make pnr-units` takes 3 of the 10 units of the 64 KiB slice through layout on this tree: the
-  persistent table, the registers and the predictor, each routed with no DRC and positive setup
-  and hold slack at both corners and proved equal to its RTL. The snoop responder routed with
-  −1,116 ps at the slow corner on older RTL and budgets. The front end, write-combining buffer,
-  pipeline, MSHR file, home agent and ring stop were not laid out.
-- The predictor's own supply grid straps and shields register files placed unrotated or
-  mirrored. A register file turned by 90 degrees would get no straps, and the macro placer has
-  not been seen to turn one.
-- The unit port budgets come from timing with no wires or fanout buffers. The wire between units
-  is covered only by the least share of 10 % of the period, and 76 cells of the slice top belong
-  to no unit and are not laid out.
+- The layout times each corner in a mode of its own from clock tree synthesis on. Placement
+  before that times the slow corner alone, and the stock per-step reports, which stop where a
+  design has two timing scenes, are left out, so the corners are reported only by the final
+  check of `make pnr`.
 - The 64 KiB slice synthesizes to 266,940 cells, above the 200,000 aimed at. The rest sits
   mainly in the MSHR file, the pipeline and the write-combining buffer. The front end's queues
   were not moved into RAM.
@@ -256,8 +244,6 @@ Slice:
 - The hammer targets are met with a margin of about 700 cycles. The snoop intake (one snoop a
   cycle per stop) and the one hold sequencer per slice are both near saturation, and snoops
   still go round the ring when a stop's 4-entry snoop queue is full.
-- The new crossbar-ready path, from `xbar_req_i` through the line compares into the ready
-  register, is timed only by `make synth` of the whole slice, which met the clock.
 - `sys_order_atomic_contended` and `sys_side_random` exposed their faults on about one seed in
   nine and only at 12 streams, so their passing is weak evidence.
 - The MSHR testbench takes the send unit's own pick to decide whether a clean miss had to leave
@@ -300,12 +286,6 @@ Link:
   not the top's framing, bubbles or registers, and no liveness.
 - The Murphi link model leaves out the handshake, framing, cycle timing, the retry count and
   link down, data in the reverse direction, and more than one link on a ring.
-- `make pnr-link` routes the link with no DRC and proves it equal to its RTL, and meets hold at
-  both corners, but misses setup by 14.6 ps at the slow corner on the path from `phy_rx_flit_i`
-  through the CRC check to the acknowledgement register (48 cell levels). This is the third
-  layout run. Setup-repair margins of 15 and 40 ps closed setup but left hold failures of up to
-  −208 ps on the `phy_rx_flit_i` inputs, where the hold repair ran out of buffers. The path needs
-  an RTL change.
 - The link meets the clock by 1 ps by the synthesis estimate. The CRC trees synthesize as
   chains of full-adder cells of about 1.5 ns.
 - The link's `link_up_o` has a minimum output delay of 0 and the slice's `mem_ready_i` a minimum

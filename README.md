@@ -190,6 +190,10 @@ Slice:
   before that times the slow corner alone, and the stock per-step reports, which stop where a
   design has two timing scenes, are left out, so the corners are reported only by the final
   check of `make pnr`.
+- The M5 routing blockages over the RAM macros' pins lie across supply straps. The router's
+  own check of the routed slice lists 75 strap-to-blockage shorts and spacings on M5 and leaves
+  them out of its count. A blockage carries no metal and is not written to the layout, so these
+  are no faults of the wires, but no separate DRC deck was run on the GDS.
 - The 64 KiB slice synthesizes to 266,940 cells, above the 200,000 aimed at. The rest sits
   mainly in the MSHR file, the pipeline and the write-combining buffer. The front end's queues
   were not moved into RAM.
